@@ -1,0 +1,51 @@
+module clm_rr_arb #(
+    parameter int N = 4,
+    localparam int IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [N-1:0]     i_req,
+    input  logic             i_update,
+    output logic [N-1:0]     o_grant,
+    output logic [IDX_W-1:0] o_grant_idx,
+    output logic             o_valid
+);
+
+  logic [N-1:0] mask_r;
+  logic [N-1:0] masked;
+  logic [N-1:0] pick_masked;
+  logic [N-1:0] pick_all;
+
+  assign masked = i_req & mask_r;
+
+  // lowest set bit of each vector
+  assign pick_masked = masked & (~masked + 1'b1);
+  assign pick_all    = i_req & (~i_req + 1'b1);
+
+  assign o_grant = (masked != '0) ? pick_masked : pick_all;
+  assign o_valid = (i_req != '0);
+
+  always_comb begin
+    o_grant_idx = '0;
+    for (int i = 0; i < N; i++) begin
+      if (o_grant[i]) o_grant_idx = IDX_W'(i);
+    end
+  end
+
+  // pointer moves past the winner only on an accepted grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r <= '1;
+    end else if (i_update && o_valid) begin
+      mask_r <= ~((o_grant << 1) - 1'b1);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
+  a_grant_in_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+`endif
+
+endmodule
