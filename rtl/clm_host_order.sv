@@ -1,0 +1,106 @@
+module clm_host_order
+  import clm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // new request, in arrival order
+    input logic                i_alloc_valid,
+    input logic [   TAG_W-1:0] i_alloc_tag,
+    input logic [AXI_ID_W-1:0] i_alloc_id,
+
+    // response finished
+    input logic             i_release_valid,
+    input logic [TAG_W-1:0] i_release_tag,
+
+    output logic [TAGS-1:0]               o_active,
+    output logic [TAGS-1:0]               o_head,
+    output logic [TAGS-1:0][AXI_ID_W-1:0] o_id
+);
+
+  logic [ TAGS-1:0]               active_r;
+  logic [ TAGS-1:0]               head_r;
+  logic [ TAGS-1:0]               tail_r;
+  logic [ TAGS-1:0]               has_next_r;
+  logic [ TAGS-1:0][   TAG_W-1:0] next_r;
+  logic [ TAGS-1:0][AXI_ID_W-1:0] id_r;
+
+  // youngest request of the same id
+  logic [ TAGS-1:0]               release_mask;
+  logic [ TAGS-1:0]               alloc_mask;
+  logic [ TAGS-1:0]               id_match;
+  logic [ TAGS-1:0]               pred_match;
+  logic                           pred_valid;
+  logic [TAG_W-1:0]               pred_tag;
+  logic [ TAGS-1:0]               promote;
+
+  always_comb begin
+    release_mask = '0;
+    if (i_release_valid) release_mask[i_release_tag] = 1'b1;
+    alloc_mask = '0;
+    if (i_alloc_valid) alloc_mask[i_alloc_tag] = 1'b1;
+
+    for (int t = 0; t < TAGS; t++) begin
+      id_match[t] = (id_r[t] == i_alloc_id);
+    end
+
+    // a tail released in this cycle leaves the new request at the head
+    pred_match = active_r & tail_r & id_match & ~release_mask;
+    pred_valid = i_alloc_valid && (pred_match != '0);
+    pred_tag   = '0;
+    for (int t = 0; t < TAGS; t++) begin
+      if (pred_match[t]) pred_tag = TAG_W'(t);
+    end
+
+    promote = '0;
+    if (i_release_valid && has_next_r[i_release_tag]) promote[next_r[i_release_tag]] = 1'b1;
+  end
+
+  // chain state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r   <= '0;
+      head_r     <= '0;
+      tail_r     <= '0;
+      has_next_r <= '0;
+    end else begin
+      active_r <= (active_r & ~release_mask) | alloc_mask;
+      head_r <= (head_r & ~release_mask) | promote | (pred_valid ? '0 : alloc_mask);
+      tail_r <= (tail_r & ~release_mask & ~(pred_valid ? (TAGS'(1) << pred_tag) : '0)) | alloc_mask;
+      has_next_r <= (has_next_r & ~release_mask & ~alloc_mask) |
+          (pred_valid ? (TAGS'(1) << pred_tag) : '0);
+    end
+  end
+
+  // pointers and ids hold no control state
+  always_ff @(posedge i_clk) begin
+    if (pred_valid) next_r[pred_tag] <= i_alloc_tag;
+    if (i_alloc_valid) id_r[i_alloc_tag] <= i_alloc_id;
+  end
+
+  assign o_active = active_r;
+  assign o_head   = head_r;
+  assign o_id     = id_r;
+
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !active_r[i_alloc_tag])
+  else $error("clm_host_order: allocation of an active tag");
+
+  a_release_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> (active_r[i_release_tag] && head_r[i_release_tag]))
+  else $error("clm_host_order: release of a tag that does not head its chain");
+
+  a_one_pred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pred_match))
+  else $error("clm_host_order: two tails for one id");
+
+  a_head_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_r & ~active_r) == '0);
+
+  a_tail_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tail_r & ~active_r) == '0);
+`endif
+
+endmodule

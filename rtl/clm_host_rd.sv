@@ -1,0 +1,453 @@
+module clm_host_rd
+  import clm_pkg::*;
+#(
+    localparam int PAGE_LOG = 12
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_stop,
+
+    // accepted read, cycle 0
+    input logic                i_accept_valid,
+    input logic [   TAG_W-1:0] i_accept_tag,
+    input logic [AXI_ID_W-1:0] i_accept_id,
+    input logic [PAGE_LOG-1:0] i_accept_addr,
+    input logic [         7:0] i_accept_len,
+    input logic [         2:0] i_accept_size,
+    input logic [         1:0] i_accept_burst,
+    input logic [  SLOT_W-1:0] i_accept_slot,
+    input logic [ LINES_W-1:0] i_accept_lines,
+
+    // permission check, cycle 5
+    input logic             i_check_valid,
+    input logic [TAG_W-1:0] i_check_tag,
+    input logic             i_check_fail,
+    input logic [      1:0] i_check_resp,
+
+    // read lines from memory
+    input logic      i_ret_valid,
+    input ret_line_t i_ret,
+
+    // axi read data
+    output logic                o_rvalid,
+    input  logic                i_rready,
+    output logic [AXI_ID_W-1:0] o_rid,
+    output logic [  DATA_W-1:0] o_rdata,
+    output logic [         1:0] o_rresp,
+    output logic                o_rlast,
+    output logic [ LEVEL_W-1:0] o_ruser,
+
+    // tag and slots given back
+    output logic             o_tag_free_valid,
+    output logic [TAG_W-1:0] o_tag_free,
+    output logic [SLOTS-1:0] o_slot_free
+);
+
+  localparam int SPAN_W = 15;
+  localparam int LINE_W = PAGE_LOG - LINE_OFF_W;
+  localparam int QUEUE = 2;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+    logic                last;
+    logic [LEVEL_W-1:0]  user;
+  } meta_t;
+
+  typedef struct packed {
+    meta_t             meta;
+    logic [DATA_W-1:0] data;
+  } beat_t;
+
+  function automatic logic [PAGE_LOG-1:0] burst_span(input logic [7:0] len, input logic [2:0] size);
+    logic [PAGE_LOG-1:0] size_mask;
+    size_mask = ~({PAGE_LOG{1'b1}} << size);
+    return PAGE_LOG'((SPAN_W'(len) << size) | SPAN_W'(size_mask));
+  endfunction
+
+  function automatic logic [PAGE_LOG-1:0] beat_next(input logic [PAGE_LOG-1:0] addr,
+                                                    input logic [7:0] len, input logic [2:0] size,
+                                                    input logic wrap);
+    logic [PAGE_LOG-1:0] size_mask;
+    logic [PAGE_LOG-1:0] span;
+    logic [PAGE_LOG-1:0] next;
+    size_mask = ~({PAGE_LOG{1'b1}} << size);
+    span = burst_span(len, size);
+    next = (addr & ~size_mask) + size_mask + 1'b1;
+    if (wrap) next = (addr & ~span) | (next & span);
+    return next;
+  endfunction
+
+  // lowest line of the burst
+  function automatic logic [LINE_W-1:0] base_line(input logic [LINE_W-1:0] first,
+                                                  input logic [7:0] len, input logic [2:0] size,
+                                                  input logic wrap);
+    if (!wrap) return first;
+    return first & ~LINE_W'(burst_span(len, size) >> LINE_OFF_W);
+  endfunction
+
+  // id chains
+  logic [ TAGS-1:0]               active;
+  logic [ TAGS-1:0]               head;
+  logic [ TAGS-1:0][AXI_ID_W-1:0] id;
+  logic                           release_valid;
+  logic [TAG_W-1:0]               release_tag;
+
+  clm_host_order u_order (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_alloc_valid  (i_accept_valid),
+      .i_alloc_tag    (i_accept_tag),
+      .i_alloc_id     (i_accept_id),
+      .i_release_valid(release_valid),
+      .i_release_tag  (release_tag),
+      .o_active       (active),
+      .o_head         (head),
+      .o_id           (id)
+  );
+
+  // per-read state
+  logic [   TAGS-1:0][PAGE_LOG-1:0] addr_r;
+  logic [   TAGS-1:0][         7:0] len_r;
+  logic [   TAGS-1:0][         2:0] size_r;
+  logic [   TAGS-1:0]               wrap_r;
+  logic [   TAGS-1:0][  SLOT_W-1:0] slot_r;
+  logic [   TAGS-1:0][ LINES_W-1:0] lines_r;
+  logic [   TAGS-1:0]               checked_r;
+  logic [   TAGS-1:0]               failed_r;
+  logic [   TAGS-1:0][         1:0] resp_r;
+  logic [   TAGS-1:0][ LINES_W-1:0] received_r;
+  logic [   TAGS-1:0][ LEVEL_W-1:0] level_r;
+  logic [  SLOTS-1:0]               line_error_r;
+
+  logic [  TAG_W-1:0]               ret_tag;
+  logic                             ret_take;
+  logic [LEVEL_W-1:0]               ret_level;
+
+  assign ret_tag   = i_ret.tag;
+  assign ret_take  = i_ret_valid && !i_stop;
+  assign ret_level = (i_ret.level > level_r[ret_tag]) ? i_ret.level : level_r[ret_tag];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checked_r  <= '0;
+      failed_r   <= '0;
+      resp_r     <= '0;
+      received_r <= '0;
+      level_r    <= '0;
+    end else begin
+      if (ret_take) begin
+        received_r[ret_tag] <= received_r[ret_tag] + 1'b1;
+        level_r[ret_tag]    <= ret_level;
+      end
+      if (i_check_valid) begin
+        checked_r[i_check_tag] <= 1'b1;
+        failed_r[i_check_tag]  <= i_check_fail;
+        resp_r[i_check_tag]    <= i_check_resp;
+      end
+      if (i_accept_valid) begin
+        checked_r[i_accept_tag]  <= 1'b0;
+        failed_r[i_accept_tag]   <= 1'b0;
+        received_r[i_accept_tag] <= '0;
+        level_r[i_accept_tag]    <= '0;
+      end
+    end
+  end
+
+  // burst shape and line errors hold no control state
+  always_ff @(posedge i_clk) begin
+    if (i_accept_valid) begin
+      addr_r[i_accept_tag]  <= i_accept_addr;
+      len_r[i_accept_tag]   <= i_accept_len;
+      size_r[i_accept_tag]  <= i_accept_size;
+      wrap_r[i_accept_tag]  <= (i_accept_burst == AXI_BURST_WRAP);
+      slot_r[i_accept_tag]  <= i_accept_slot;
+      lines_r[i_accept_tag] <= i_accept_lines;
+    end
+    if (ret_take) line_error_r[i_ret.slot] <= i_ret.error;
+  end
+
+  // burst being returned
+  logic                 serve_valid_r;
+  logic  [   TAG_W-1:0] serve_tag_r;
+  logic  [         7:0] serve_beat_r;
+  logic  [PAGE_LOG-1:0] serve_addr_r;
+  logic  [         7:0] serve_len_r;
+  logic  [         2:0] serve_size_r;
+  logic                 serve_wrap_r;
+  logic  [  LINE_W-1:0] serve_base_line_r;
+  logic  [  SLOT_W-1:0] serve_slot_r;
+  logic  [ LINES_W-1:0] serve_lines_r;
+  logic                 serve_failed_r;
+  logic  [         1:0] serve_resp_r;
+  logic  [ LEVEL_W-1:0] serve_level_r;
+  logic  [AXI_ID_W-1:0] serve_id_r;
+
+  // beat in the reorder buffer read
+  logic                 read_valid_r;
+  logic                 read_zero_r;
+  meta_t                read_meta_r;
+  logic  [  DATA_W-1:0] buffer_data;
+  beat_t                read_beat;
+
+  // output queue
+  logic  [   QUEUE-1:0] queue_valid_r;
+  beat_t [   QUEUE-1:0] queue_r;
+
+  // ready bursts
+  logic  [    TAGS-1:0] ready;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      ready[t] = head[t] && checked_r[t] && (failed_r[t] || (received_r[t] == lines_r[t])) &&
+          !(serve_valid_r && (serve_tag_r == TAG_W'(t)));
+    end
+  end
+
+  // beat issue
+  logic [LINES_W-1:0] line;
+  logic [ SLOT_W-1:0] buffer_slot;
+  logic               last;
+  logic               r_accept;
+  logic               credit;
+  logic               issue;
+  logic               serve_free;
+
+  always_comb begin
+    line = LINES_W'(serve_addr_r[PAGE_LOG-1:LINE_OFF_W] - serve_base_line_r);
+    buffer_slot = serve_slot_r + SLOT_W'(line);
+    last = (serve_beat_r == serve_len_r);
+    r_accept = o_rvalid && i_rready;
+
+    // room for the beat after what leaves this cycle
+    credit = (32'(queue_valid_r[0]) + 32'(queue_valid_r[1]) + 32'(read_valid_r) - 32'(r_accept)) <= 1;
+    issue = serve_valid_r && credit && !i_stop;
+    serve_free = !serve_valid_r || (issue && last);
+  end
+
+  // next burst
+  logic [ TAGS-1:0] pick_grant;
+  logic [TAG_W-1:0] pick;
+  logic             pick_valid;
+  logic             pick_load;
+
+  clm_rr_arb #(
+      .N(TAGS)
+  ) u_pick (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ready),
+      .i_update   (pick_load),
+      .o_grant    (pick_grant),
+      .o_grant_idx(pick),
+      .o_valid    (pick_valid)
+  );
+
+  assign pick_load = serve_free && pick_valid && !i_stop;
+
+  // an idle channel takes a single-line read straight from the return
+  logic  bypass;
+  logic  bypass_more;
+  beat_t bypass_beat;
+
+  always_comb begin
+    bypass = ret_take && head[ret_tag] && checked_r[ret_tag] && !failed_r[ret_tag] &&
+        (lines_r[ret_tag] == LINES_W'(1)) && !serve_valid_r && !read_valid_r && !queue_valid_r[0] &&
+        !pick_valid;
+    bypass_more = bypass && (len_r[ret_tag] != '0);
+    bypass_beat.meta.id = id[ret_tag];
+    bypass_beat.meta.resp = i_ret.error ? RESP_SLVERR : RESP_OKAY;
+    bypass_beat.meta.last = (len_r[ret_tag] == '0);
+    bypass_beat.meta.user = ret_level;
+    bypass_beat.data = i_ret.data;
+  end
+
+  // burst context
+  logic [TAG_W-1:0] load_tag;
+
+  assign load_tag = bypass_more ? ret_tag : pick;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      serve_valid_r <= 1'b0;
+    end else if (pick_load || bypass_more) begin
+      serve_valid_r <= 1'b1;
+    end else if (issue && last) begin
+      serve_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_load || bypass_more) begin
+      serve_tag_r <= load_tag;
+      serve_len_r <= len_r[load_tag];
+      serve_size_r <= size_r[load_tag];
+      serve_wrap_r <= wrap_r[load_tag];
+      serve_base_line_r <= base_line(
+          addr_r[load_tag][PAGE_LOG-1:LINE_OFF_W],
+          len_r[load_tag],
+          size_r[load_tag],
+          wrap_r[load_tag]
+      );
+      serve_slot_r <= slot_r[load_tag];
+      serve_lines_r <= lines_r[load_tag];
+      serve_failed_r <= failed_r[load_tag];
+      serve_resp_r <= resp_r[load_tag];
+      serve_id_r <= id[load_tag];
+      if (bypass_more) begin
+        serve_beat_r <= 8'd1;
+        serve_addr_r <= beat_next(
+            addr_r[load_tag], len_r[load_tag], size_r[load_tag], wrap_r[load_tag]
+        );
+        serve_level_r <= ret_level;
+      end else begin
+        serve_beat_r  <= '0;
+        serve_addr_r  <= addr_r[load_tag];
+        serve_level_r <= level_r[load_tag];
+      end
+    end else if (issue) begin
+      serve_beat_r <= serve_beat_r + 1'b1;
+      serve_addr_r <= beat_next(serve_addr_r, serve_len_r, serve_size_r, serve_wrap_r);
+    end
+  end
+
+  // reorder buffer
+  clm_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(SLOTS)
+  ) u_reorder_buffer (
+      .i_clk    (i_clk),
+      .i_wr_en  (ret_take),
+      .i_wr_addr(i_ret.slot),
+      .i_wr_data(i_ret.data),
+      .i_rd_en  (issue && !serve_failed_r),
+      .i_rd_addr(buffer_slot),
+      .o_rd_data(buffer_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      read_zero_r <= serve_failed_r;
+      read_meta_r.id <= serve_id_r;
+      read_meta_r.resp <= serve_failed_r ? serve_resp_r : (line_error_r[buffer_slot] ? RESP_SLVERR : RESP_OKAY);
+      read_meta_r.last <= last;
+      read_meta_r.user <= serve_failed_r ? '0 : serve_level_r;
+    end
+  end
+
+  assign read_beat = '{meta: read_meta_r, data: read_zero_r ? '0 : buffer_data};
+
+  // output queue, with the buffer read presented directly while the queue is empty
+  beat_t out_beat;
+  logic  pop_queue;
+  logic  push_read;
+  logic  push_bypass;
+  beat_t push_beat;
+
+  always_comb begin
+    out_beat    = queue_valid_r[0] ? queue_r[0] : read_beat;
+    pop_queue   = r_accept && queue_valid_r[0];
+    push_read   = read_valid_r && !(r_accept && !queue_valid_r[0]);
+    push_bypass = bypass;
+    push_beat   = push_bypass ? bypass_beat : read_beat;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_valid_r <= '0;
+    end else begin
+      if (pop_queue) begin
+        queue_valid_r[0] <= queue_valid_r[1] || push_read || push_bypass;
+        queue_valid_r[1] <= queue_valid_r[1] && (push_read || push_bypass);
+      end else if (push_read || push_bypass) begin
+        queue_valid_r[0] <= 1'b1;
+        queue_valid_r[1] <= queue_valid_r[0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop_queue) begin
+      queue_r[0] <= queue_valid_r[1] ? queue_r[1] : push_beat;
+      queue_r[1] <= push_beat;
+    end else if (push_read || push_bypass) begin
+      if (queue_valid_r[0]) begin
+        queue_r[1] <= push_beat;
+      end else begin
+        queue_r[0] <= push_beat;
+      end
+    end
+  end
+
+  assign o_rvalid = (queue_valid_r[0] || read_valid_r) && !i_stop;
+  assign o_rid    = out_beat.meta.id;
+  assign o_rdata  = out_beat.data;
+  assign o_rresp  = out_beat.meta.resp;
+  assign o_rlast  = out_beat.meta.last;
+  assign o_ruser  = out_beat.meta.user;
+
+  // tag and slots go back once the last beat has left the buffer
+  logic                 release_from_serve;
+  logic [   SLOT_W-1:0] release_slot;
+  logic [  LINES_W-1:0] release_lines;
+  logic [MAX_LINES-1:0] release_need;
+
+  always_comb begin
+    release_from_serve = issue && last;
+    release_valid      = release_from_serve || (bypass && !bypass_more);
+    release_tag        = release_from_serve ? serve_tag_r : ret_tag;
+    release_slot       = release_from_serve ? serve_slot_r : slot_r[ret_tag];
+    release_lines      = release_from_serve ? serve_lines_r : LINES_W'(1);
+    release_need       = ~({MAX_LINES{1'b1}} << release_lines);
+  end
+
+  assign o_tag_free_valid = release_valid;
+  assign o_tag_free       = release_tag;
+  assign o_slot_free      = release_valid ? (SLOTS'(release_need) << release_slot) : '0;
+
+`ifndef SYNTHESIS
+  a_ret_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ret_take |-> (active[ret_tag] && checked_r[ret_tag] && !failed_r[ret_tag] &&
+                    (received_r[ret_tag] < lines_r[ret_tag])))
+  else $error("clm_host_rd: read line for a tag that waits for none");
+
+  a_ret_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ret_take |-> ((i_ret.slot - slot_r[ret_tag]) < SLOT_W'(lines_r[ret_tag])))
+  else $error("clm_host_rd: read line outside the slots of its tag");
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (push_read || push_bypass) |-> !queue_valid_r[1] || pop_queue);
+
+  a_bypass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bypass && (push_read || pick_load)));
+
+  a_r_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+      o_rvalid && !i_rready |=> o_rvalid && $stable(
+      o_rid
+  ) && $stable(
+      o_rdata
+  ) && $stable(
+      o_rresp
+  ) && $stable(
+      o_rlast
+  ) && $stable(
+      o_ruser
+  ));
+
+  a_pick_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_load |-> pick_grant[pick]);
+`endif
+
+endmodule

@@ -1,0 +1,281 @@
+module clm_host_req
+  import clm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // axi address channels
+    input  logic                i_awvalid,
+    output logic                o_awready,
+    input  logic [AXI_ID_W-1:0] i_awid,
+    input  logic [ HADDR_W-1:0] i_awaddr,
+    input  logic [         7:0] i_awlen,
+    input  logic [         2:0] i_awsize,
+    input  logic [         1:0] i_awburst,
+    input  logic                i_arvalid,
+    output logic                o_arready,
+    input  logic [AXI_ID_W-1:0] i_arid,
+    input  logic [ HADDR_W-1:0] i_araddr,
+    input  logic [         7:0] i_arlen,
+    input  logic [         2:0] i_arsize,
+    input  logic [         1:0] i_arburst,
+
+    // init done, not stopped, bucket not negative, decode not stalled
+    input logic i_enable,
+
+    // accepted request, cycle 0
+    output logic                o_accept_valid,
+    output logic                o_accept_write,
+    output logic [   TAG_W-1:0] o_accept_tag,
+    output logic [  SLOT_W-1:0] o_accept_slot,
+    output logic [ LINES_W-1:0] o_accept_lines,
+    output logic                o_accept_burst_error,
+    output logic [AXI_ID_W-1:0] o_accept_id,
+    output logic [ HADDR_W-1:0] o_accept_addr,
+    output logic [         7:0] o_accept_len,
+    output logic [         2:0] o_accept_size,
+    output logic [         1:0] o_accept_burst,
+
+    // token bucket, one cycle after the handshake
+    output logic               o_charge_valid,
+    output logic [LINES_W-1:0] o_charge_lines,
+
+    // tags and slots given back
+    input logic             i_read_tag_free_valid,
+    input logic [TAG_W-1:0] i_read_tag_free,
+    input logic             i_write_tag_free_valid,
+    input logic [TAG_W-1:0] i_write_tag_free,
+    input logic [SLOTS-1:0] i_read_slot_free,
+    input logic [SLOTS-1:0] i_write_slot_free
+);
+
+  localparam int PAGE_LOG = 12;
+  localparam int SPAN_W = 15;
+  localparam int PAD_SLOTS = SLOTS + MAX_LINES;
+
+  typedef enum logic {
+    TURN_READ  = 1'b0,
+    TURN_WRITE = 1'b1
+  } turn_e;
+
+  turn_e                 turn_r;
+  logic  [     TAGS-1:0] read_tags_free_r;
+  logic  [     TAGS-1:0] write_tags_free_r;
+  logic  [    SLOTS-1:0] read_slots_free_r;
+  logic  [    SLOTS-1:0] write_slots_free_r;
+  logic                  charge_valid_r;
+  logic  [  LINES_W-1:0] charge_lines_r;
+
+  // room for a request of any size
+  logic  [PAD_SLOTS-1:0] read_slots_padded;
+  logic  [PAD_SLOTS-1:0] write_slots_padded;
+  logic  [    SLOTS-1:0] read_run_full;
+  logic  [    SLOTS-1:0] write_run_full;
+  logic                  read_room;
+  logic                  write_room;
+
+  // runs never wrap past the last slot
+  assign read_slots_padded  = PAD_SLOTS'(read_slots_free_r);
+  assign write_slots_padded = PAD_SLOTS'(write_slots_free_r);
+
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      read_run_full[j]  = &read_slots_padded[j+:MAX_LINES];
+      write_run_full[j] = &write_slots_padded[j+:MAX_LINES];
+    end
+    read_room  = (read_tags_free_r != '0) && (read_run_full != '0);
+    write_room = (write_tags_free_r != '0) && (write_run_full != '0);
+  end
+
+  // the turn is a register, so no ready depends on a valid
+  assign o_arready = i_enable && (turn_r == TURN_READ) && read_room;
+  assign o_awready = i_enable && (turn_r == TURN_WRITE) && write_room;
+
+  logic  read_accept;
+  logic  write_accept;
+  logic  read_waiting;
+  logic  write_waiting;
+  turn_e turn_nxt;
+
+  assign read_accept   = i_arvalid && o_arready;
+  assign write_accept  = i_awvalid && o_awready;
+  assign read_waiting  = i_arvalid && !read_accept;
+  assign write_waiting = i_awvalid && !write_accept;
+
+  always_comb begin
+    turn_nxt = turn_r;
+    if (read_waiting && write_waiting) begin
+      turn_nxt = (turn_r == TURN_READ) ? TURN_WRITE : TURN_READ;
+    end else if (write_waiting) begin
+      turn_nxt = TURN_WRITE;
+    end else if (read_waiting) begin
+      turn_nxt = TURN_READ;
+    end
+  end
+
+  // request of the channel that has the turn
+  logic [HADDR_W-1:0] addr;
+  logic [        7:0] len;
+  logic [        2:0] size;
+  logic [        1:0] burst;
+
+  always_comb begin
+    if (turn_r == TURN_WRITE) begin
+      addr  = i_awaddr;
+      len   = i_awlen;
+      size  = i_awsize;
+      burst = i_awburst;
+    end else begin
+      addr  = i_araddr;
+      len   = i_arlen;
+      size  = i_arsize;
+      burst = i_arburst;
+    end
+  end
+
+  // burst shape, same rules as the decode stage
+  logic [         6:0] size_mask;
+  logic [  SPAN_W-1:0] span;
+  logic                size_ok;
+  logic                wrap;
+  logic                wrap_len_ok;
+  logic                wrap_unaligned;
+  logic [PAGE_LOG-1:0] burst_base;
+  logic                page_cross;
+  logic                burst_error;
+  logic [ LINES_W-1:0] lines;
+
+  always_comb begin
+    size_mask = ~(7'h7f << size);
+    span = (SPAN_W'(len) << size) | SPAN_W'(size_mask);
+    size_ok = (size <= 3'd6) && (span[SPAN_W-1:8] == '0);
+    wrap = (burst == AXI_BURST_WRAP);
+    wrap_len_ok = (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15);
+    wrap_unaligned = ((addr[6:0] & size_mask) != '0);
+    burst_base = addr[PAGE_LOG-1:0] & ~(wrap ? span[PAGE_LOG-1:0] : PAGE_LOG'(size_mask));
+    page_cross = ((((SPAN_W + 1)'(burst_base) + {1'b0, span}) >> PAGE_LOG) != '0);
+    burst_error = !size_ok || (burst == AXI_BURST_FIXED) || (burst == 2'b11) ||
+        (wrap && (!wrap_len_ok || wrap_unaligned)) || ((burst == AXI_BURST_INCR) && page_cross);
+
+    // a failed burst keeps one slot, which it never writes
+    lines = burst_error ? LINES_W'(1) :
+        LINES_W'((({3'b0, burst_base[LINE_OFF_W-1:0]} + span[8:0]) >> LINE_OFF_W) + 9'd1);
+  end
+
+  // first free tag
+  logic [ TAGS-1:0] tags_free;
+  logic [TAG_W-1:0] tag;
+
+  always_comb begin
+    tags_free = (turn_r == TURN_WRITE) ? write_tags_free_r : read_tags_free_r;
+    tag = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (tags_free[t]) tag = TAG_W'(t);
+    end
+  end
+
+  // first run of free slots as long as the request
+  logic [PAD_SLOTS-1:0] slots_free;
+  logic [MAX_LINES-1:0] need;
+  logic [    SLOTS-1:0] run_fits;
+  logic [   SLOT_W-1:0] slot;
+  logic [    SLOTS-1:0] slot_mask;
+
+  always_comb begin
+    slots_free = (turn_r == TURN_WRITE) ? write_slots_padded : read_slots_padded;
+    need = ~({MAX_LINES{1'b1}} << lines);
+    for (int j = 0; j < SLOTS; j++) begin
+      run_fits[j] = &(slots_free[j+:MAX_LINES] | ~need);
+    end
+    slot = '0;
+    for (int j = SLOTS - 1; j >= 0; j--) begin
+      if (run_fits[j]) slot = SLOT_W'(j);
+    end
+    slot_mask = SLOTS'(need) << slot;
+  end
+
+  // accepted request
+  assign o_accept_valid       = read_accept || write_accept;
+  assign o_accept_write       = (turn_r == TURN_WRITE);
+  assign o_accept_tag         = tag;
+  assign o_accept_slot        = slot;
+  assign o_accept_lines       = lines;
+  assign o_accept_burst_error = burst_error;
+  assign o_accept_id          = (turn_r == TURN_WRITE) ? i_awid : i_arid;
+  assign o_accept_addr        = addr;
+  assign o_accept_len         = len;
+  assign o_accept_size        = size;
+  assign o_accept_burst       = burst;
+
+  // free tags and slots
+  logic [TAGS-1:0] read_tag_taken;
+  logic [TAGS-1:0] write_tag_taken;
+  logic [TAGS-1:0] read_tag_given;
+  logic [TAGS-1:0] write_tag_given;
+
+  always_comb begin
+    read_tag_taken  = '0;
+    write_tag_taken = '0;
+    read_tag_given  = '0;
+    write_tag_given = '0;
+    if (read_accept) read_tag_taken[tag] = 1'b1;
+    if (write_accept) write_tag_taken[tag] = 1'b1;
+    if (i_read_tag_free_valid) read_tag_given[i_read_tag_free] = 1'b1;
+    if (i_write_tag_free_valid) write_tag_given[i_write_tag_free] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r             <= TURN_READ;
+      read_tags_free_r   <= '1;
+      write_tags_free_r  <= '1;
+      read_slots_free_r  <= '1;
+      write_slots_free_r <= '1;
+      charge_valid_r     <= 1'b0;
+      charge_lines_r     <= '0;
+    end else begin
+      turn_r <= turn_nxt;
+      read_tags_free_r <= (read_tags_free_r & ~read_tag_taken) | read_tag_given;
+      write_tags_free_r <= (write_tags_free_r & ~write_tag_taken) | write_tag_given;
+      read_slots_free_r <= (read_slots_free_r & ~(read_accept ? slot_mask : '0)) | i_read_slot_free;
+      write_slots_free_r       <= (write_slots_free_r & ~(write_accept ? slot_mask : '0)) | i_write_slot_free;
+      charge_valid_r <= o_accept_valid;
+      charge_lines_r <= lines;
+    end
+  end
+
+  assign o_charge_valid = charge_valid_r;
+  assign o_charge_lines = charge_lines_r;
+
+`ifndef SYNTHESIS
+  a_one_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_arready && o_awready));
+
+  a_slot_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept_valid |-> run_fits[slot])
+  else $error("clm_host_req: no run of free slots for an accepted request");
+
+  a_lines_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_accept_valid |-> (lines inside {[1 : MAX_LINES]}));
+
+  a_read_tag_given_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_tag_free_valid |-> !read_tags_free_r[i_read_tag_free])
+  else $error("clm_host_req: read tag given back twice");
+
+  a_write_tag_given_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write_tag_free_valid |-> !write_tags_free_r[i_write_tag_free])
+  else $error("clm_host_req: write tag given back twice");
+
+  a_read_slot_given_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_slot_free & read_slots_free_r) == '0)
+  else $error("clm_host_req: reorder slot given back twice");
+
+  a_write_slot_given_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_write_slot_free & write_slots_free_r) == '0)
+  else $error("clm_host_req: write buffer slot given back twice");
+`endif
+
+endmodule
