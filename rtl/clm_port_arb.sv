@@ -1,0 +1,461 @@
+module clm_port_arb
+  import clm_pkg::*;
+#(
+    parameter int NUM_HOSTS = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // configuration
+    input qos_cfg_t [NUM_HOSTS-1:0] i_qos,
+    input logic     [  SHARE_W-1:0] i_zero_share,
+    input logic     [NUM_HOSTS-1:0] i_stop,
+    input logic     [NUM_HOSTS-1:0] i_epoch,
+    input logic     [NUM_HOSTS-1:0] i_fence_pending,
+    input logic     [  LEVEL_W-1:0] i_level,
+
+    // queue heads
+    input  logic   [NUM_HOSTS-1:0] i_head_valid,
+    input  piece_t [NUM_HOSTS-1:0] i_head,
+    output logic   [NUM_HOSTS-1:0] o_adm_valid,
+    output logic   [NUM_HOSTS-1:0] o_adm_last,
+
+    // tracker state
+    input logic [TRK_CNT_W-1:0]                i_trk_free,
+    input logic [NUM_HOSTS-1:0][TRK_CNT_W-1:0] i_trk_occ,
+
+    // admission
+    output logic      o_alloc_valid,
+    output line_req_t o_alloc,
+
+    // maintenance
+    input  logic               i_zero_valid,
+    input  logic [LINE_AW-1:0] i_zero_line,
+    output logic               o_zero_grant,
+    input  logic               i_zero_active,
+    input  logic [ HOST_W-1:0] i_zero_host
+);
+
+  localparam int DEFICIT_W = WEIGHT_W + 4;
+  localparam int HOST_IDX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
+  localparam int SHARE_BUCKET_W = SHARE_W;
+  localparam logic [SHARE_BUCKET_W-1:0] SHARE_LINE = SHARE_BUCKET_W'(256);
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  localparam deficit_t DEFICIT_FLOOR = -deficit_t'(MAX_LINES - 1);
+
+  // deficit state
+  deficit_t                      deficit_r        [NUM_HOSTS];
+  deficit_t                      deficit_nxt      [NUM_HOSTS];
+  deficit_t                      deficit_now      [NUM_HOSTS];
+  deficit_t                      deficit_refill   [NUM_HOSTS];
+  deficit_t                      quantum          [NUM_HOSTS];
+  logic                          charge_valid_r;
+  logic     [        HOST_W-1:0] charge_host_r;
+  logic     [       LINES_W-1:0] charge_lines_r;
+  logic                          charge_valid_nxt;
+  logic     [        HOST_W-1:0] charge_host_nxt;
+  logic     [       LINES_W-1:0] charge_lines_nxt;
+
+  // round-robin position
+  logic     [     NUM_HOSTS-1:0] mask_r;
+  logic     [     NUM_HOSTS-1:0] mask_nxt;
+
+  // maintenance share bucket
+  logic     [SHARE_BUCKET_W-1:0] share_bucket_r;
+  logic     [SHARE_BUCKET_W-1:0] share_bucket_nxt;
+  logic     [  SHARE_BUCKET_W:0] share_sum;
+
+  // piece in progress
+  logic                          busy_r;
+  logic     [        HOST_W-1:0] cur_host_r;
+  logic                          cur_write_r;
+  logic                          cur_epoch_r;
+  logic     [         TAG_W-1:0] cur_tag_r;
+  logic     [        SLOT_W-1:0] cur_slot_r;
+  logic     [       LINE_AW-1:0] cur_line_r;
+  logic     [       LINES_W-1:0] cur_offset_r;
+  logic     [       LINES_W-1:0] cur_last_r;
+  logic                          busy_nxt;
+  logic     [        HOST_W-1:0] cur_host_nxt;
+  logic                          cur_write_nxt;
+  logic                          cur_epoch_nxt;
+  logic     [         TAG_W-1:0] cur_tag_nxt;
+  logic     [        SLOT_W-1:0] cur_slot_nxt;
+  logic     [       LINE_AW-1:0] cur_line_nxt;
+  logic     [       LINES_W-1:0] cur_offset_nxt;
+  logic     [       LINES_W-1:0] cur_last_nxt;
+  logic                          cur_final;
+
+  // head classification
+  logic     [     NUM_HOSTS-1:0] head_live;
+  logic     [     NUM_HOSTS-1:0] quota_fit;
+  logic     [     NUM_HOSTS-1:0] free_fit;
+  logic     [     NUM_HOSTS-1:0] old_epoch;
+  logic     [     NUM_HOSTS-1:0] boosted;
+  logic     [     NUM_HOSTS-1:0] zero_turn;
+  logic     [     NUM_HOSTS-1:0] work;
+  logic     [     NUM_HOSTS-1:0] positive;
+  logic     [     NUM_HOSTS-1:0] refill_positive;
+
+  // round selection
+  logic     [     NUM_HOSTS-1:0] refilled_r;
+  logic     [     NUM_HOSTS-1:0] refilled_nxt;
+  logic     [     NUM_HOSTS-1:0] joinable;
+  logic     [     NUM_HOSTS-1:0] in_round;
+  logic     [     NUM_HOSTS-1:0] next_round;
+  logic     [     NUM_HOSTS-1:0] candidates;
+  logic                          new_round;
+  logic                          double_refill;
+  logic     [     NUM_HOSTS-1:0] masked;
+  logic     [     NUM_HOSTS-1:0] pick_masked;
+  logic     [     NUM_HOSTS-1:0] pick_all;
+  logic     [     NUM_HOSTS-1:0] pick;
+  logic     [        HOST_W-1:0] pick_idx;
+  logic                          pick_valid;
+  logic                          pick_zero;
+  logic                          pick_fit;
+  logic     [       LINES_W-1:0] pick_lines;
+
+  // fence boost
+  logic     [     NUM_HOSTS-1:0] boost_grant;
+  logic     [    HOST_IDX_W-1:0] boost_idx;
+  logic                          boost_valid;
+  logic                          boost_fit;
+
+  // decision
+  logic                          free_any;
+  logic                          maint_first;
+  logic                          round_step;
+  logic                          start_boost;
+  logic                          start_drr;
+  logic                          hold_drr;
+  logic                          start_zero_turn;
+  logic                          start_host;
+  logic                          grant_maint;
+  logic     [     NUM_HOSTS-1:0] start_onehot;
+  logic     [        HOST_W-1:0] start_idx;
+  piece_t                        start_piece;
+  logic     [     NUM_HOSTS-1:0] cur_onehot;
+
+  assign free_any = (i_trk_free != '0);
+
+  // weight zero counts as one so that every host keeps a turn
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_quantum
+    logic [WEIGHT_W-1:0] weight;
+    assign weight     = (i_qos[h].weight == '0) ? WEIGHT_W'(1) : i_qos[h].weight;
+    assign quantum[h] = deficit_t'({weight, 2'b00});
+  end
+
+  // the charge of a grant lands a cycle later, so the flags fold it in as an operand
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit
+    deficit_t charge;
+    assign charge = (charge_valid_r && (charge_host_r == HOST_W'(h)))
+        ? deficit_t'(charge_lines_r) : '0;
+    assign deficit_now[h] = deficit_r[h] - charge;
+    assign deficit_refill[h] = deficit_r[h] + quantum[h] - charge;
+    assign positive[h] = (deficit_r[h] > charge);
+    assign refill_positive[h] = (deficit_refill[h] > 0);
+  end
+
+  // head eligibility
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_head
+    logic [QUOTA_W:0] occ_after;
+    assign occ_after    = (QUOTA_W + 1)'(i_trk_occ[h]) + (QUOTA_W + 1)'(i_head[h].lines);
+    assign head_live[h] = i_head_valid[h] && !i_stop[h];
+    assign quota_fit[h] = (occ_after <= (QUOTA_W + 1)'(i_qos[h].quota));
+    assign free_fit[h]  = (TRK_CNT_W'(i_head[h].lines) <= i_trk_free);
+    assign old_epoch[h] = i_fence_pending[h] && (i_head[h].epoch != i_epoch[h]);
+    assign boosted[h]   = head_live[h] && quota_fit[h] && old_epoch[h];
+    assign zero_turn[h] = i_zero_active && i_zero_valid && (i_zero_host == HOST_W'(h));
+    assign work[h]      = (head_live[h] && quota_fit[h] && !old_epoch[h]) || zero_turn[h];
+  end
+
+  // a host that finds work after its round began joins that round once
+  assign joinable      = work & ~refilled_r & refill_positive;
+  assign in_round      = (work & positive) | joinable;
+  assign next_round    = work & refill_positive;
+  assign new_round     = (in_round == '0);
+  assign double_refill = new_round && (next_round == '0);
+
+  always_comb begin
+    if (!new_round) begin
+      candidates = in_round;
+    end else if (!double_refill) begin
+      candidates = next_round;
+    end else begin
+      candidates = work;
+    end
+  end
+
+  assign masked      = candidates & mask_r;
+  assign pick_masked = masked & (~masked + 1'b1);
+  assign pick_all    = candidates & (~candidates + 1'b1);
+  assign pick        = (masked != '0) ? pick_masked : pick_all;
+  assign pick_valid  = (candidates != '0);
+  assign pick_zero   = ((pick & zero_turn) != '0);
+
+  always_comb begin
+    pick_idx   = '0;
+    pick_lines = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (pick[h]) begin
+        pick_idx   = HOST_W'(h);
+        pick_lines = i_head[h].lines;
+      end
+    end
+  end
+
+  assign pick_fit = pick_zero ? free_any : ((pick & free_fit) != '0);
+
+  // old-epoch heads of a fencing host
+  clm_rr_arb #(
+      .N(NUM_HOSTS)
+  ) u_boost_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (boosted),
+      .i_update   (start_boost),
+      .o_grant    (boost_grant),
+      .o_grant_idx(boost_idx),
+      .o_valid    (boost_valid)
+  );
+
+  assign boost_fit       = ((boost_grant & free_fit) != '0);
+
+  // priority: share bucket, fence boost, round-robin turn
+  assign maint_first     = !busy_r && share_bucket_r[SHARE_BUCKET_W-1] && i_zero_valid && free_any;
+  assign start_boost     = !busy_r && !maint_first && boost_valid && boost_fit;
+  assign round_step      = !busy_r && !maint_first && !boost_valid;
+  assign start_drr       = round_step && pick_valid && pick_fit;
+  assign hold_drr        = round_step && pick_valid && !pick_fit;
+  assign start_zero_turn = start_drr && pick_zero;
+  assign start_host      = start_boost || (start_drr && !pick_zero);
+  assign grant_maint     = maint_first || start_zero_turn;
+  assign start_onehot    = start_boost ? boost_grant : pick;
+
+  assign start_idx       = start_boost ? HOST_W'(boost_idx) : pick_idx;
+
+  always_comb begin
+    start_piece = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (start_onehot[h]) start_piece = i_head[h];
+    end
+  end
+
+  // deficit update, a late joiner takes its quantum with its first grant
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (round_step && new_round) begin
+        refilled_nxt[h] = work[h];
+        if (work[h]) begin
+          deficit_nxt[h] = double_refill ? quantum[h] : deficit_refill[h];
+        end else begin
+          deficit_nxt[h] = positive[h] ? '0 : deficit_now[h];
+        end
+      end else begin
+        refilled_nxt[h] = refilled_r[h] || (start_drr && pick[h]);
+        if (start_drr && pick[h] && joinable[h]) begin
+          deficit_nxt[h] = deficit_refill[h];
+        end else begin
+          deficit_nxt[h] = deficit_now[h];
+        end
+      end
+    end
+  end
+
+  // charge applied next cycle
+  assign charge_valid_nxt = start_drr;
+  assign charge_host_nxt  = pick_idx;
+  assign charge_lines_nxt = pick_zero ? LINES_W'(1) : pick_lines;
+
+  // pointer moves past a winner, or onto a held host
+  always_comb begin
+    mask_nxt = mask_r;
+    if (start_drr) begin
+      mask_nxt = ~((pick << 1) - 1'b1);
+    end else if (hold_drr) begin
+      mask_nxt = ~(pick - 1'b1);
+    end
+  end
+
+  // share bucket, charged before the refill
+  assign share_sum = (SHARE_BUCKET_W + 1)'(share_bucket_r) + (SHARE_BUCKET_W + 1)'(i_zero_share)
+      - (maint_first ? (SHARE_BUCKET_W + 1)'(SHARE_LINE) : '0);
+  assign share_bucket_nxt = (share_sum >= (SHARE_BUCKET_W + 1)'(SHARE_LINE)) ? SHARE_LINE
+      : share_sum[SHARE_BUCKET_W-1:0];
+
+  // piece progress
+  assign cur_final = (cur_offset_r == cur_last_r);
+
+  always_comb begin
+    busy_nxt       = busy_r;
+    cur_host_nxt   = cur_host_r;
+    cur_write_nxt  = cur_write_r;
+    cur_epoch_nxt  = cur_epoch_r;
+    cur_tag_nxt    = cur_tag_r;
+    cur_slot_nxt   = cur_slot_r;
+    cur_line_nxt   = cur_line_r;
+    cur_offset_nxt = cur_offset_r;
+    cur_last_nxt   = cur_last_r;
+    if (busy_r) begin
+      busy_nxt       = !cur_final;
+      cur_offset_nxt = cur_offset_r + 1'b1;
+    end else if (start_host) begin
+      busy_nxt       = (start_piece.lines > LINES_W'(1));
+      cur_host_nxt   = start_idx;
+      cur_write_nxt  = start_piece.write;
+      cur_epoch_nxt  = start_piece.epoch;
+      cur_tag_nxt    = start_piece.tag;
+      cur_slot_nxt   = start_piece.slot;
+      cur_line_nxt   = start_piece.line_addr;
+      cur_offset_nxt = LINES_W'(1);
+      cur_last_nxt   = start_piece.lines - 1'b1;
+    end
+  end
+
+  // outputs
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      cur_onehot[h] = (cur_host_r == HOST_W'(h));
+    end
+  end
+
+  always_comb begin
+    o_alloc_valid = busy_r || grant_maint || start_host;
+    o_alloc       = '0;
+    o_alloc.level = i_level;
+    if (busy_r) begin
+      o_alloc.write     = cur_write_r;
+      o_alloc.host      = cur_host_r;
+      o_alloc.epoch     = cur_epoch_r;
+      o_alloc.tag       = cur_tag_r;
+      o_alloc.slot      = cur_slot_r + SLOT_W'(cur_offset_r);
+      o_alloc.line_addr = cur_line_r + LINE_AW'(cur_offset_r);
+    end else if (grant_maint) begin
+      o_alloc.maint     = 1'b1;
+      o_alloc.write     = 1'b1;
+      o_alloc.host      = i_zero_host;
+      o_alloc.line_addr = i_zero_line;
+    end else begin
+      o_alloc.write     = start_piece.write;
+      o_alloc.host      = start_idx;
+      o_alloc.epoch     = start_piece.epoch;
+      o_alloc.tag       = start_piece.tag;
+      o_alloc.slot      = start_piece.slot;
+      o_alloc.line_addr = start_piece.line_addr;
+    end
+  end
+
+  always_comb begin
+    if (busy_r) begin
+      o_adm_valid = cur_onehot;
+      o_adm_last  = cur_final ? cur_onehot : '0;
+    end else if (start_host) begin
+      o_adm_valid = start_onehot;
+      o_adm_last  = (start_piece.lines == LINES_W'(1)) ? start_onehot : '0;
+    end else begin
+      o_adm_valid = '0;
+      o_adm_last  = '0;
+    end
+  end
+
+  assign o_zero_grant = grant_maint;
+
+  // registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deficit_r      <= '{default: '0};
+      refilled_r     <= '0;
+      charge_valid_r <= 1'b0;
+      charge_host_r  <= '0;
+      charge_lines_r <= '0;
+      mask_r         <= '1;
+      share_bucket_r <= '0;
+      busy_r         <= 1'b0;
+      cur_host_r     <= '0;
+      cur_offset_r   <= '0;
+      cur_last_r     <= '0;
+    end else begin
+      deficit_r      <= deficit_nxt;
+      refilled_r     <= refilled_nxt;
+      charge_valid_r <= charge_valid_nxt;
+      charge_host_r  <= charge_host_nxt;
+      charge_lines_r <= charge_lines_nxt;
+      mask_r         <= mask_nxt;
+      share_bucket_r <= share_bucket_nxt;
+      busy_r         <= busy_nxt;
+      cur_host_r     <= cur_host_nxt;
+      cur_offset_r   <= cur_offset_nxt;
+      cur_last_r     <= cur_last_nxt;
+    end
+  end
+
+  // piece fields are only read while busy_r is set
+  always_ff @(posedge i_clk) begin
+    cur_write_r <= cur_write_nxt;
+    cur_epoch_r <= cur_epoch_nxt;
+    cur_tag_r   <= cur_tag_nxt;
+    cur_slot_r  <= cur_slot_nxt;
+    cur_line_r  <= cur_line_nxt;
+  end
+
+`ifndef SYNTHESIS
+  logic [QUOTA_W-1:0] quota_at_start_r;
+  logic               piece_open;
+
+  assign piece_open = (o_adm_valid != '0) && (o_adm_last == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!busy_r && start_host) quota_at_start_r <= i_qos[start_idx[HOST_IDX_W-1:0]].quota;
+  end
+
+  a_alloc_has_tracker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> free_any)
+  else $error("clm_port_arb: allocation without a free tracker");
+  a_start_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start_host |-> ((start_onehot & ~(quota_fit & free_fit)) == '0))
+  else $error("clm_port_arb: piece started without room");
+  a_line_within_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   busy_r |-> (i_trk_occ[cur_host_r[HOST_IDX_W-1:0]] < TRK_CNT_W'(quota_at_start_r)))
+  else $error("clm_port_arb: host over its quota");
+  a_held_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   busy_r |-> ((cur_onehot & ~i_head_valid) == '0))
+  else $error("clm_port_arb: head dropped during a piece");
+  a_no_stopped_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start_host |-> ((start_onehot & i_stop) == '0));
+  a_adm_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_adm_valid));
+  a_last_with_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_adm_last & ~o_adm_valid) == '0);
+  a_adm_consecutive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) piece_open |=> $stable(o_adm_valid));
+  a_zero_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_zero_grant |-> i_zero_valid);
+  a_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_zero_grant && (o_adm_valid != '0)));
+  a_head_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start_host |-> (start_piece.lines != '0)
+                   && (start_piece.lines <= LINES_W'(MAX_LINES)));
+  a_positive_refilled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (positive & ~refilled_r) == '0);
+  a_share_bucket_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) share_bucket_r <= SHARE_LINE);
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit_checks
+    a_deficit_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_now[h] >= DEFICIT_FLOOR)
+    else $error("clm_port_arb: deficit below its floor");
+    a_double_refill_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     round_step && double_refill && work[h] |-> deficit_refill[h] == '0);
+  end
+`endif
+
+endmodule
