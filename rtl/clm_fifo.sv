@@ -1,6 +1,6 @@
 module clm_fifo #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 4,
+    parameter  int WIDTH = 8,
+    parameter  int DEPTH = 4,
     localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (

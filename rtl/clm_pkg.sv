@@ -97,22 +97,22 @@ package clm_pkg;
 
   // outcome of the host-side checks
   typedef enum logic [1:0] {
-    DERR_NONE  = 2'd0,
+    DERR_NONE   = 2'd0,
     DERR_DECODE = 2'd1,
-    DERR_BURST = 2'd2,
-    DERR_RANGE = 2'd3
+    DERR_BURST  = 2'd2,
+    DERR_RANGE  = 2'd3
   } dec_err_e;
 
   // host window
   typedef struct packed {
-    logic                     enable;
-    logic [UNIT_W-1:0]        base;
-    logic [UNIT_W-1:0]        size;
-    logic                     ways3;
-    logic [2:0]               ways_log;
-    logic [3:0]               gran_log;
-    logic [3:0]               pos;
-    logic [LBASE_W-1:0]       lbase;
+    logic               enable;
+    logic [UNIT_W-1:0]  base;
+    logic [UNIT_W-1:0]  size;
+    logic               ways3;
+    logic [2:0]         ways_log;
+    logic [3:0]         gran_log;
+    logic [3:0]         pos;
+    logic [LBASE_W-1:0] lbase;
   } win_cfg_t;
 
   // channel interleave
@@ -153,9 +153,9 @@ package clm_pkg;
   } own_state_e;
 
   typedef struct packed {
-    own_state_e             state;
-    logic [HOST_W-1:0]      owner;
-    logic [MAX_HOSTS-1:0]   sharers;
+    own_state_e           state;
+    logic [HOST_W-1:0]    owner;
+    logic [MAX_HOSTS-1:0] sharers;
   } own_entry_t;
 
   localparam int OWN_ENTRY_W = $bits(own_entry_t);
@@ -216,16 +216,16 @@ package clm_pkg;
   } evt_type_e;
 
   typedef struct packed {
-    evt_type_e            kind;
-    logic [HOST_W-1:0]    host;
-    logic [PORT_W-1:0]    port;
-    logic [AXI_ID_W-1:0]  id;
-    logic [HADDR_W-1:0]   addr;
+    evt_type_e           kind;
+    logic [HOST_W-1:0]   host;
+    logic [PORT_W-1:0]   port;
+    logic [AXI_ID_W-1:0] id;
+    logic [HADDR_W-1:0]  addr;
   } log_evt_t;
 
   typedef struct packed {
-    log_evt_t          evt;
-    logic [TS_W-1:0]   stamp;
+    log_evt_t        evt;
+    logic [TS_W-1:0] stamp;
   } log_entry_t;
 
   // management commands
@@ -263,9 +263,9 @@ package clm_pkg;
   localparam int ARGS = 4;
 
   typedef struct packed {
-    opcode_e                opcode;
-    logic [CMD_TAG_W-1:0]   tag;
-    logic [ARGS*32-1:0]     args;
+    opcode_e              opcode;
+    logic [CMD_TAG_W-1:0] tag;
+    logic [ARGS*32-1:0]   args;
   } cmd_t;
 
   // slow operations handed to the maintenance engine
@@ -276,17 +276,17 @@ package clm_pkg;
   } mop_kind_e;
 
   typedef struct packed {
-    mop_kind_e              kind;
-    logic [HOST_W-1:0]      host;
-    logic [LX_W-1:0]        lx;
-    logic [DX_W-1:0]        dx;
-    logic                   epoch;
-    logic [CMD_TAG_W-1:0]   tag;
+    mop_kind_e            kind;
+    logic [HOST_W-1:0]    host;
+    logic [LX_W-1:0]      lx;
+    logic [DX_W-1:0]      dx;
+    logic                 epoch;
+    logic [CMD_TAG_W-1:0] tag;
   } mop_t;
 
   typedef struct packed {
-    mop_t     op;
-    status_e  status;
+    mop_t    op;
+    status_e status;
   } mop_done_t;
 
   // ways = (ways3 ? 3 : 1) << ways_log

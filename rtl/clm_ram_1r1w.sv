@@ -1,15 +1,15 @@
 module clm_ram_1r1w #(
-    parameter int WIDTH = 64,
-    parameter int DEPTH = 64,
+    parameter  int WIDTH  = 64,
+    parameter  int DEPTH  = 64,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_wr_en,
     input  logic [ADDR_W-1:0] i_wr_addr,
-    input  logic [WIDTH-1:0]  i_wr_data,
+    input  logic [ WIDTH-1:0] i_wr_data,
     input  logic              i_rd_en,
     input  logic [ADDR_W-1:0] i_rd_addr,
-    output logic [WIDTH-1:0]  o_rd_data
+    output logic [ WIDTH-1:0] o_rd_data
 );
 
   // behavioral model of the register-file macro, read data one cycle after the address

@@ -4,9 +4,9 @@ module clm_rr_arb #(
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
-    input  logic [N-1:0]     i_req,
+    input  logic [    N-1:0] i_req,
     input  logic             i_update,
-    output logic [N-1:0]     o_grant,
+    output logic [    N-1:0] o_grant,
     output logic [IDX_W-1:0] o_grant_idx,
     output logic             o_valid
 );

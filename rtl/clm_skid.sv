@@ -45,7 +45,9 @@ module clm_skid #(
 `ifndef SYNTHESIS
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_valid && !i_ready |=> o_valid && $stable(o_data));
+                   o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
 `endif
 
 endmodule
