@@ -400,6 +400,8 @@ Logical address
 The logical base of window w is the sum, over the enabled windows of lower
 index of the same host, of their shares each rounded up to a whole extent. The
 bases are computed when SET_WINDOW runs, with the extent size then in force.
+A base is kept modulo 2^52, so windows whose shares add up past 2^52 alias the
+host's own extents.
 
 The logical address is the window's logical base plus the local offset. With
 extent size E (a power of two from 64 KiB to 1 GiB), the extent index is
@@ -633,8 +635,9 @@ completion FIFO is full.
 Register map
 ~~~~~~~~~~~~
 
-APB accesses complete in one cycle (PREADY is always high). A read of an
-undefined address returns 0 with PSLVERR. A write to an undefined address, or
+APB accesses complete in one cycle (PREADY is always high). Any offset not
+listed, unaligned ones included, is undefined. A read of an undefined address
+returns 0 with PSLVERR. A write to an undefined address, or
 to a read-only register, is ignored with PSLVERR. A read of a write-only
 register returns 0.
 
@@ -657,7 +660,8 @@ register returns 0.
      - STATUS
      - RO
      - [0] INIT_DONE, [7:4] command queue level, [11:8] response FIFO level,
-       [15:12] completion FIFO level, [22:16] log level, [24] engine busy
+       [15:12] completion FIFO level, [22:16] log level, [24] engine busy (an
+       operation is queued, running, or waiting to complete)
    * - 0x00C
      - LOST
      - RO
@@ -769,8 +773,8 @@ first that fails gives the status. E denotes the extent size in force and
        [19:16] position
      - BAD_ARG for a host out of range, or, with enable set, a size of 0, a
        base plus size above 2^24, ways not in {1, 2, 3, 4, 6, 8, 12, 16}, a
-       granule out of range or a position not below ways; NOT_EMPTY while the
-       host maps any extent; OK
+       granule out of range or a position not below ways; BUSY when the host
+       has an operation pending; NOT_EMPTY while the host maps any extent; OK
    * - 0x04
      - ADD_EXTENT
      - ARG0[3:0] host, [8] RW; ARG1[10:0] lx; ARG2[13:0] dx
@@ -794,7 +798,8 @@ first that fails gives the status. E denotes the extent size in force and
    * - 0x07
      - SET_QOS
      - ARG0[3:0] host; ARG1[7:0] weight; ARG2[15:0] cap; ARG3[6:0] quota
-     - BAD_ARG for host, a weight of 0, or a quota outside 5 to 64; OK
+     - BAD_ARG for host, a weight of 0, or a quota outside 5 to 64; BUSY when
+       the host has an operation pending; OK
    * - 0x08
      - SET_ZERO_SHARE
      - ARG0[8:0] share
@@ -811,8 +816,8 @@ first that fails gives the status. E denotes the extent size in force and
    * - 0x0B
      - HOST_UP
      - ARG0[3:0] host
-     - BAD_ARG; BUSY while HOST_DOWN of the host has not completed; ALREADY
-       when the host is up; OK
+     - BAD_ARG; BUSY when the host has an operation pending, HOST_DOWN
+       included; ALREADY when the host is up; OK
    * - 0x0C
      - READ_LOG
      - none
@@ -879,9 +884,10 @@ Error log
 The error log holds 64 entries. Each source (each host port, and the read side
 and write side of each memory port) has a one-entry holding register. Each
 cycle the log takes the oldest held event, so entries are in the order the
-events occurred, with events of one cycle in source order. An event that finds
-its holding register full is counted in LOST and sets INT_STATUS.LOST. READ_LOG
-returns and removes the oldest entry.
+events occurred, with events of one cycle in source order. A holding register
+emptied in a cycle takes that cycle's event. An event that finds its holding
+register full, or that leaves it while the log is full, is counted in LOST and
+sets INT_STATUS.LOST. READ_LOG returns and removes the oldest entry.
 
 .. list-table::
    :header-rows: 1
@@ -909,7 +915,7 @@ returns and removes the oldest entry.
      - address bits 51 to 32
    * - RESP_DATA3
      - [31:0]
-     - timestamp, cycles since reset, wrapping
+     - timestamp: the cycle of the event, counted from reset, wrapping
 
 The address is the request's host address for host events and the line's
 port-local byte address for memory events.
