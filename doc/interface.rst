@@ -518,7 +518,10 @@ Every host has a 1-bit epoch. A request takes its host's epoch in the cycle its
 forward map entry is read and carries it with the entry. Its lines count
 against the host and that epoch from that cycle until each line completes at
 memory (for a read, until it is delivered to the host port; for a write, until
-its DRAM B), is answered without memory access, or is dropped by HOST_DOWN.
+its DRAM B has arrived and its write-accepted notice has reached the host port),
+is answered without memory access, or is dropped by HOST_DOWN. The tracker
+entry of a line is freed at the same point, so a host whose lines have all left
+the counts holds no tracker entry and is owed no notice.
 
 RELEASE_EXTENT host=h lx=x checks the entry and the ownership table, then in
 one cycle invalidates the forward map entry (the cut-off) and flips h's epoch.
