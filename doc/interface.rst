@@ -888,9 +888,10 @@ The error log holds 64 entries. Each source (each host port, and the read side
 and write side of each memory port) has a one-entry holding register. Each
 cycle the log takes the oldest held event, so entries are in the order the
 events occurred, with events of one cycle in source order. A holding register
-emptied in a cycle takes that cycle's event. An event that finds its holding
-register full, or that leaves it while the log is full, is counted in LOST and
-sets INT_STATUS.LOST. READ_LOG returns and removes the oldest entry.
+emptied in a cycle takes that cycle's event. While the log is full, held events
+stay in their holding registers. An event that finds its holding register full
+is counted in LOST and sets INT_STATUS.LOST, so a full log with every source
+holding one event loses each further event of those sources. READ_LOG returns and removes the oldest entry.
 
 .. list-table::
    :header-rows: 1

@@ -22,17 +22,17 @@ module clm_mgmt_log
 );
 
   localparam int PAIRS = SOURCES * (SOURCES - 1) / 2;
-  localparam int LOST_INC_W = $clog2(SOURCES + 2);
+  localparam int LOST_INC_W = $clog2(SOURCES + 1);
 
   // position of the pair (first, second), first < second, in the age vector
   function automatic int pair(input int first, input int second);
     return first * SOURCES - (first * (first + 1)) / 2 + (second - first - 1);
   endfunction
 
-  function automatic logic [LOST_INC_W-1:0] popcount(input logic [SOURCES:0] bits);
+  function automatic logic [LOST_INC_W-1:0] popcount(input logic [SOURCES-1:0] bits);
     logic [LOST_INC_W-1:0] sum;
     sum = '0;
-    for (int i = 0; i <= SOURCES; i++) sum = sum + LOST_INC_W'(bits[i]);
+    for (int i = 0; i < SOURCES; i++) sum = sum + LOST_INC_W'(bits[i]);
     return sum;
   endfunction
 
@@ -49,14 +49,13 @@ module clm_mgmt_log
   log_entry_t                  taken_entry;
   logic                        full;
   logic                        write;
-  logic                        drop;
 
   logic       [ LOG_PTR_W-1:0] wr_ptr_r;
   logic       [ LOG_PTR_W-1:0] rd_ptr_r;
   logic       [ LOG_CNT_W-1:0] count_r;
   logic       [ LOG_PTR_W-1:0] used;
 
-  logic       [     SOURCES:0] lost_vec_r;
+  logic       [   SOURCES-1:0] lost_vec_r;
   logic       [LOST_INC_W-1:0] lost_inc_r;
   logic       [      LOST_W:0] lost_sum;
   logic       [    LOST_W-1:0] lost_r;
@@ -70,10 +69,10 @@ module clm_mgmt_log
     end
   end
 
-  // oldest held event, ties by lower source index
+  // oldest held event, ties by lower source index; held events wait while the log is full
   always_comb begin
     for (int i = 0; i < SOURCES; i++) begin
-      take[i] = held_r[i];
+      take[i] = held_r[i] && !full;
       for (int j = 0; j < SOURCES; j++) begin
         if (j < i) begin
           if (held_r[j] && before_r[pair(j, i)]) take[i] = 1'b0;
@@ -93,8 +92,7 @@ module clm_mgmt_log
 
   assign taken = |take;
   assign full = (count_r == LOG_CNT_W'(LOG_DEPTH));
-  assign write = taken && !full;
-  assign drop = taken && full;
+  assign write = taken;
 
   // a holding register emptied in this cycle takes a new event at once
   assign capture = i_evt_valid & (~held_r | take);
@@ -168,7 +166,7 @@ module clm_mgmt_log
       lost_inc_r <= '0;
       lost_r     <= '0;
     end else begin
-      lost_vec_r <= {drop, overrun};
+      lost_vec_r <= overrun;
       lost_inc_r <= popcount(lost_vec_r);
       lost_r     <= lost_sum[LOST_W] ? '1 : lost_sum[LOST_W-1:0];
     end
@@ -182,7 +180,7 @@ module clm_mgmt_log
   a_take_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take));
   a_take_when_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (held_r != '0) |-> taken);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (held_r != '0) && !full |-> taken);
   a_pop_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (count_r != '0));
   a_count_range :

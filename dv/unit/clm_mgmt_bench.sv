@@ -520,23 +520,18 @@ module clm_mgmt_bench
         pend_dx <= dxs;
       end
 
-      // log model: the oldest held event leaves, then new events are taken
+      // log model: the oldest held event leaves unless the log is full, then new events are taken
       begin
         int oldest;
         oldest = -1;
         for (int s = 0; s < SOURCES; s++) begin
           if (lm_held[s] && ((oldest < 0) || (lm_order[s] < lm_order[oldest]))) oldest = s;
         end
-        if (oldest >= 0) begin
-          if (lm_log.size() >= LOG_DEPTH) begin
-            lm_lost++;
-            lost_total++;
-          end else begin
-            model_entry_t e;
-            e.evt   = lm_evt[oldest];
-            e.stamp = lm_stamp[oldest];
-            lm_log.push_back(e);
-          end
+        if ((oldest >= 0) && (lm_log.size() < LOG_DEPTH)) begin
+          model_entry_t e;
+          e.evt   = lm_evt[oldest];
+          e.stamp = lm_stamp[oldest];
+          lm_log.push_back(e);
           lm_held[oldest] = 1'b0;
         end
         for (int s = 0; s < SOURCES; s++) begin
@@ -1801,6 +1796,7 @@ module clm_mgmt_bench
   task automatic read_whole_log();
     int n;
     n = lm_log.size();
+    for (int s = 0; s < SOURCES; s++) n += int'(lm_held[s]);
     for (int k = 0; k <= n; k++) issue(C_READ_LOG, $urandom, $urandom, 0, 0);
     sync("log read");
   endtask
