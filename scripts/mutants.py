@@ -349,7 +349,11 @@ def run_row(row, out):
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line-gone"
+        # edits above the line move it; a line found once elsewhere in the file is the same line
+        found = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return "line-gone"
+        number = found[0]
     text = lines[number - 1]
     indent = text[: len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
