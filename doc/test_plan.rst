@@ -1,0 +1,271 @@
+Colima-PMC top-level test plan
+==============================
+
+The top-level testbench drives ``clm_pmc`` through its ports only. It has
+behavioral models of the hosts, the DRAM controllers and the fabric manager,
+and one transaction-level reference model. The model and the tests are written
+from the Colima-PMC interface specification. Expected values come from the
+model and from the memory models' own contents, never from the design.
+
+Testbench
+---------
+
+The top module ``clm_tb_top`` takes the build parameters of ``clm_pmc``
+(``NUM_HOSTS``, ``NUM_PORTS``, ``DEV_AW``, ``FMAP_ENTRIES``, ``OWN_ENTRIES``)
+with the large build as default. The classes live in package ``clm_tb_pkg``.
+Agents sample the ports at the rising edge of the clock and drive them at the
+falling edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Class
+     - Role
+   * - Host agent
+     - ``clm_tb_host``
+     - AXI4 master per host port. Queued reads and writes of any burst type,
+       size, length and alignment, random write strobes, ID reuse, random
+       RREADY and BREADY, gaps between requests, and a dropped link, which
+       stops driving every channel at once.
+   * - DRAM model
+     - ``clm_tb_dram``
+     - AXI4 slave per memory port. Sparse contents by port-local line, fixed
+       or random latency, random backpressure on every channel, refresh stalls,
+       a forced stall window, poison and error responses (random or on chosen
+       lines), out-of-order completion across IDs, and optionally W before AW.
+       It keeps the last accesses of every line in order.
+   * - Fabric manager
+     - ``clm_tb_fm``
+     - APB master. One task per command writes ARG0 to ARG3 and CMD and waits
+       for the response. An interrupt service reads responses and completion
+       records whenever ``o_irq`` is high.
+   * - Reference model
+     - ``clm_tb_model``
+     - Windows, interleave removal, logical bases and shares, forward maps
+       with the history of every entry, the ownership table, the channel
+       interleave and its inverse, the expected status of every command and
+       the operations in flight.
+   * - Scoreboard
+     - ``clm_tb_scoreboard``
+     - Matches every host request, memory access, response and log entry
+       against the model.
+   * - Test library
+     - ``clm_tb_test`` and subclasses
+     - One class per test, chosen by ``+test=<name>``.
+
+A test is added as a subclass of ``clm_tb_test`` with a ``body`` task and one
+line in ``clm_tb_create_test``. The class ``clm_tb_traffic`` generates random
+legal or illegal requests of one host over the extents that the test mapped.
+
+Checks
+------
+
+Every test runs every check below. A failure calls ``$fatal`` with the cycle
+and the request, and a cycle watchdog ends a test that hangs. A passing test
+prints ``PASS <name>`` and the counts of its cover points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How
+   * - Address translation
+     - Each memory access is mapped back to a device line through the inverse
+       channel interleave and must match a request of a host whose forward map
+       entry allowed it (a write by its merged strobes and data), or a
+       zero-fill write of an owner release in progress.
+   * - Isolation in time
+     - A forward map entry keeps the window of cycles in which each change may
+       have happened. A request accepted at cycle a and answered at cycle r may
+       have seen any value that the entry held between a and r. An access of a
+       released holding after the release completed, or after its zero-fill
+       began, fails.
+   * - One access per line
+     - The DRAM model fails on an AR or AW to a line with an access
+       outstanding, or on an ID reused while outstanding.
+   * - Read data
+     - Every line of a read is matched to one memory read of its device line
+       with the same data (OKAY) or with poison or an error (SLVERR on that
+       line's beats). Every beat carries the whole line.
+   * - Order per line
+     - Writes of one host to one line reach memory in AW order. Reads of one
+       host to one line see non-decreasing versions in AR order. A read issued
+       after a B of a write to its line returns that write or a later one.
+   * - Write response
+     - B OKAY comes only after every line of the write had its AW and W
+       handshakes at memory. A failed write reaches no memory.
+   * - Responses
+     - Exactly one response per accepted request, in request order per ID,
+       AxLEN + 1 beats with RLAST on the last, no interleaved bursts, no gap
+       after a beat, and R and B held while stalled. Errors carry zero data and
+       level 0.
+   * - HOST_DOWN
+     - Requests unanswered at the command may be dropped. No R, B or ready
+       appears afterwards. At the completion no access of the host is
+       outstanding at any memory port and none appears later.
+   * - Release and zero-fill
+     - An owner release writes every line of the extent once per pass, a
+       second pass follows an error, and the completion status follows the
+       errors. At the completion every line of the extent reads zero at
+       memory.
+   * - Commands
+     - The status of every command must be one that the model allows, and the
+       effect follows the status. Responses come in command order, completion
+       records name their operation, host, dx and lx.
+   * - Error log
+     - Every entry must match an expected event (type, host, port, ID, address
+       and a timestamp window). Entries are ordered by timestamp and then by
+       source. Entries read plus LOST must account for every event.
+   * - Reset
+     - No host port is ready and no memory port drives VALID from the second
+       cycle of a reset, and no host port is ready before INIT_DONE.
+       Initialization takes at most 2,048 cycles in the large build.
+
+Tests
+-----
+
+Each test runs as ``sim +test=<name> +seed=<n> +verilator+rand+reset+2`` on the
+large and the small build. ``model_selftest`` checks the model against worked
+examples of the interface specification and needs no design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``model_selftest``
+     - The six-way window, SET_WINDOW and ADD_EXTENT as typed, burst rules, the
+       channel interleave and its inverse at every setting, the split example,
+       three-way and twelve-way shares at 16 KiB and the statuses of the
+       commands as typed.
+   * - ``smoke``
+     - One host writes and reads single lines on every port and multi-line
+       bursts through the map.
+   * - ``latency``
+     - One read and one write at a time on every port; prints the cycles from
+       the host handshake to AR valid at memory and from R to RVALID, and the
+       write figures.
+   * - ``random``
+     - Every host over owned, shared read-write and shared read-only extents
+       through a twelve-way and a one-way window, illegal requests, memory
+       with varying latency, backpressure, refresh, poison and errors.
+   * - ``interleave``
+     - Every number of ways at every granule from 256 B to 16 KiB, with the
+       first and last granule of each window, narrow unaligned bursts, wrong
+       positions, bursts across a granule and addresses next to each window.
+   * - ``bursts``
+     - The five-line 256-byte narrow burst, unaligned INCR, WRAP of every
+       length, narrow beats of every size, exclusive access, random narrow
+       bursts.
+   * - ``channel``
+     - Every channel setting the build allows (P, G, fold), each after a
+       reset, with bursts split across two ports and bursts across a fold
+       carry that stay on one port.
+   * - ``same_id``
+     - Requests of one ID spread over every port with varying memory latency.
+   * - ``errors``
+     - Every decode error and isolation violation, reads and writes, and
+       memory errors on a read and a write, with their log entries.
+   * - ``log_order``
+     - Errors of several hosts in one cycle together with poison on two ports.
+   * - ``log_overflow``
+     - 100 events from one host with the log unread (64 logged, one held, 35
+       lost), INT_STATUS.LOST and LOG, then four hosts at once.
+   * - ``map_update``
+     - Host 0 streams reads while host 1's map is updated (no lost AR cycle,
+       no added latency), then host 2 runs while its own extents are released
+       and added again.
+   * - ``port_stall``
+     - Memory port 0 stalls for 500 cycles with requests of every host on it;
+       every other port must carry data at least every 40 cycles.
+   * - ``w_before_aw``
+     - Memory that takes W before AW, random traffic.
+   * - ``poison_split``
+     - A 256-byte burst split across two ports with poison on the second
+       piece, in full and narrow beats.
+   * - ``sharer_read``
+     - A read-only sharer reads a line while its owner writes it; every read
+       returns one whole written line.
+   * - ``owner_down``
+     - Owner and read-write sharer write one line in chains; the owner's link
+       drops and it is taken down, then brought up.
+   * - ``reset``
+     - Reset of the block in mid-traffic, an AR held through reset, APB access
+       in the first cycle, a command queued during initialization, and the
+       first access at every memory port.
+   * - ``reset_queued``
+     - As ``reset``, with the memory ports holding AR and AW back until no
+       memory transfer is outstanding, so that every request in flight waits
+       inside the block at the reset.
+   * - ``commands``
+     - Every command as typed in the requirements (hosts 5 and 7 become 1 and
+       3 in the small build) with its effect, the cap and quota limits, load
+       levels, every error status, a full command queue, the register map and
+       ZERO_FAIL.
+
+Cover points
+------------
+
+The scoreboard counts the points below and prints them at the end of each
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Points
+     - Tests
+   * - Commands and statuses
+     - ``command.<opcode>.<status>`` for every opcode and every status in its
+       row of the command table
+     - ``commands``, with the others for OK
+   * - Interleave settings
+     - ``interleave.ways<w>.gran<g>``, 8 ways by 7 granules
+     - ``interleave``
+   * - Bursts
+     - ``burst.wrap``, ``burst.narrow``, ``burst.unaligned``,
+       ``burst.exclusive``, ``burst.lines1`` to ``burst.lines5``
+     - ``bursts``, ``random``
+   * - Split and fold
+     - ``channel.split``, ``channel.fold_one_piece``
+     - ``channel``, ``poison_split``
+   * - Hazards
+     - ``hazard.line_chained``: an access issued within four cycles of the
+       previous one to its line
+     - ``random``, ``sharer_read``, ``owner_down``
+   * - Fences
+     - ``release.with_traffic``, ``release.owner``, ``release.sharer``,
+       ``release.second_pass``, ``release.zero_fail``
+     - ``map_update``, ``commands``
+   * - Host-down
+     - ``host_down.with_traffic``, ``host_down.request_dropped``,
+       ``host_down.complete``
+     - ``owner_down``, ``commands``
+   * - Errors and log
+     - ``read.isolation``, ``write.isolation``, ``read.poison``,
+       ``read.memory_error``, ``write.memory_error``, ``zero_fill.error``,
+       ``log.type0`` to ``log.type3``, ``log.same_cycle``, ``log.lost``
+     - ``errors``, ``log_order``, ``log_overflow``, ``random``
+   * - QoS limits
+     - ``qos.cap_measured``, ``qos.quota_reached``
+     - ``commands``
+   * - Reset
+     - ``reset.mid_traffic``, ``reset.first_cycle_access``
+     - ``reset``, ``reset_queued``
+
+Limits of the checks
+--------------------
+
+The load level in RUSER and BUSER is checked exactly only where the test sets
+the thresholds so that the level is known (0, 1 and 3 in ``commands``), and is
+checked to be 0 for every request answered without memory access. Log
+timestamps of memory events are checked within 64 cycles of the response at
+memory, because the interface specification gives no figure. A memory write
+answered with an error is still performed by the DRAM model. Transfers that a
+DRAM model had half received at a block reset are dropped by the model. Where
+the interface specification leaves the outcome open, the model allows each
+outcome: a burst that is both illegal and outside a window may be answered
+SLVERR or DECERR, and SET_WINDOW or SET_QOS for a host with an operation
+pending may return BUSY. Zero-fill share, weights and the fairness, bandwidth
+and release targets are measured by other tests.

@@ -1,0 +1,1204 @@
+typedef class clm_tb_mem_event;
+
+class clm_tb_req;
+  int host;
+  longint seq;
+  bit write;
+  int id;
+  addr_t addr;
+  int len;
+  int size;
+  int burst;
+  bit lock;
+
+  // beats and the lines they touch
+  addr_t beat_addr[$];
+  int beat_line[$];
+  line_t beat_data[$];
+  strb_t beat_strb[$];
+  addr_t first_line;
+  int nlines;
+  strb_t line_strb[$];
+  line_t line_data[$];
+
+  longint t_issue = -1;
+  longint t_acc = -1;
+  longint t_resp = -1;
+  longint t_first_rvalid = -1;
+  clm_tb_decode_t dec;
+
+  // write lines seen at memory
+  bit line_hit[$];
+  longint line_hit_time[$];
+  addr_t line_hit_dev[$];
+
+  // read beats seen at the host
+  line_t rdata[$];
+  int rresp[$];
+  int ruser[$];
+  int bresp = -1;
+
+  bit maybe_dropped;
+  bit done;
+  int outcome;
+  int logged = -1;
+  clm_tb_mem_event mem_events[$];
+
+  // lines of a burst from its first to its last byte, per the beat rules of axi
+  function void build();
+    addr_t bytes = addr_t'(1) << size;
+    addr_t container = bytes * addr_t'(len + 1);
+    addr_t aligned = addr & ~(bytes - 1);
+    addr_t lower = addr & ~(container - 1);
+    addr_t first = addr, last = addr;
+    beat_addr.delete();
+    beat_line.delete();
+    for (int b = 0; b <= len; b++) begin
+      addr_t a;
+      if (burst == BURST_FIXED || burst == 3) a = addr;
+      else if (burst == BURST_WRAP) a = lower + (((addr - lower) + addr_t'(b) * bytes) % container);
+      else a = (b == 0) ? addr : aligned + addr_t'(b) * bytes;
+      beat_addr.push_back(a);
+      if (a < first) first = a;
+      if ((a | (bytes - 1)) > last) last = a | (bytes - 1);
+    end
+    if (burst == BURST_WRAP && size <= 6) begin
+      first = lower;
+      last  = lower + container - 1;
+    end
+    first_line = first & ~addr_t'(63);
+    nlines = int'((last >> 6) - (first >> 6) + 1);
+    if (nlines > 8 || nlines < 1) nlines = 1;
+    foreach (beat_addr[b]) beat_line.push_back(int'((beat_addr[b] >> 6) - (first_line >> 6)) % 8);
+    line_hit = {};
+    line_hit_time = {};
+    line_hit_dev = {};
+    line_strb = {};
+    line_data = {};
+    for (int i = 0; i < nlines; i++) begin
+      line_hit.push_back(0);
+      line_hit_time.push_back(-1);
+      line_hit_dev.push_back(0);
+      line_strb.push_back('0);
+      line_data.push_back('0);
+    end
+  endfunction
+
+  // merged strobes and data of each line of a write
+  function void merge();
+    for (int i = 0; i < nlines; i++) begin
+      line_strb[i] = '0;
+      line_data[i] = '0;
+    end
+    for (int b = 0; b <= len && b < beat_strb.size(); b++) begin
+      int i = beat_line[b];
+      if (i >= nlines) continue;
+      line_data[i] = (line_data[i] & ~clm_tb_strb_mask(beat_strb[b])) |
+          (beat_data[b] & clm_tb_strb_mask(beat_strb[b]));
+      line_strb[i] |= beat_strb[b];
+    end
+  endfunction
+
+  // byte lanes a beat may use within its line
+  function strb_t beat_lanes(int b);
+    addr_t bytes = addr_t'(1) << size;
+    addr_t a = beat_addr[b];
+    addr_t start = a & 63;
+    addr_t stop = ((a & ~(bytes - 1)) & 63) + bytes;
+    strb_t lanes = '0;
+    if (size > 6) return '1;
+    for (addr_t i = start; i < stop && i < 64; i++) lanes[i] = 1;
+    return lanes;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "host %0d %s id %0d addr 0x%0h len %0d size %0d burst %0d (seq %0d, accepted %0d)",
+        host,
+        write ? "write" : "read",
+        id,
+        addr,
+        len,
+        size,
+        burst,
+        seq,
+        t_acc
+    );
+  endfunction
+endclass
+
+class clm_tb_log_exp;
+  int kind;
+  int host;
+  int port;
+  int id;
+  addr_t addr;
+  longint t_lo;
+  longint t_hi;
+  int source;
+  bit optional;
+  bit matched;
+
+  function string describe();
+    return $sformatf(
+        "type %0d host %0d port %0d id %0d addr 0x%0h cycles %0d..%0d",
+        kind,
+        host,
+        port,
+        id,
+        addr,
+        t_lo,
+        t_hi
+    );
+  endfunction
+endclass
+
+class clm_tb_mem_event;
+  int port;
+  addr_t local_line;
+  addr_t dev_line;
+  bit write;
+  line_t data;
+  strb_t strb;
+  bit poison;
+  bit err;
+  int resp;
+  int ver;
+  longint t_valid = -1;
+  longint t_addr = -1;
+  longint t_data = -1;
+  longint t_done = -1;
+  bit stale;
+  bit claimed;
+  clm_tb_req req;
+  clm_tb_op op;
+  int pass;
+  clm_tb_log_exp log;
+endclass
+
+// outcomes of a request
+localparam int OUT_NONE = 0;
+localparam int OUT_MEMORY = 1;
+localparam int OUT_ISOLATION = 2;
+localparam int OUT_DECODE = 3;
+localparam int OUT_DROPPED = 4;
+
+// memory-side log events fall within this many cycles of the response at memory
+localparam int LOG_SLACK = 64;
+
+class clm_tb_scoreboard;
+  clm_tb_model model;
+  int num_hosts;
+  int num_ports;
+  longint now;
+  longint t_reset_release;
+  bit verbose;
+
+  // host side
+  clm_tb_req rd_q[longint][$];
+  clm_tb_req wr_q[longint][$];
+  clm_tb_req r_cur[MAX_HOSTS];
+  clm_tb_req pending[longint][$];
+  longint seq_next[MAX_HOSTS];
+  int outstanding[MAX_HOSTS];
+  bit host_stopped[MAX_HOSTS];
+  bit host_going_down[MAX_HOSTS];
+  int expect_level = -1;
+
+  // memory side
+  clm_tb_mem_event unclaimed[addr_t][$];
+  int version[addr_t];
+  longint bver_time[addr_t][$];
+  int bver_value[addr_t][$];
+  longint last_wseq[longint];
+  longint rd_order_seq[longint][$];
+  int rd_order_ver[longint][$];
+
+  // log
+  clm_tb_log_exp log_exp[$];
+  longint last_log_ts;
+  int last_log_source;
+  int log_matched;
+  int log_read;
+  int log_same_cycle;
+
+  // functional cover points, counted
+  longint cover_count[string];
+
+  // statistics
+  longint reads_done[MAX_HOSTS];
+  longint writes_done[MAX_HOSTS];
+  longint lines_read[MAX_HOSTS];
+  longint lines_written[MAX_HOSTS];
+  longint errors_seen;
+  longint poison_seen;
+  longint mem_reads;
+  longint mem_writes;
+  longint zero_writes;
+
+  function new(clm_tb_model model, int num_hosts, int num_ports);
+    this.model = model;
+    this.num_hosts = num_hosts;
+    this.num_ports = num_ports;
+    last_log_ts = -1;
+    last_log_source = -1;
+  endfunction
+
+  function void fail(string message);
+    clm_tb_fail($sformatf("cycle %0d: %s", now, message));
+  endfunction
+
+  function void tally(string name);
+    cover_count[name] = cover_count.exists(name) ? cover_count[name] + 1 : 1;
+  endfunction
+
+  function void cover_request(clm_tb_req req);
+    clm_tb_entry_t e;
+    string kind = req.write ? "write" : "read";
+    case (req.dec.kind)
+      DEC_OK: tally({kind, ".decoded"});
+      DEC_DECERR: tally({kind, ".decerr"});
+      default: tally({kind, ".burst_error"});
+    endcase
+    if (req.burst == BURST_WRAP) tally("burst.wrap");
+    if (req.size < 6) tally("burst.narrow");
+    if ((req.addr & ((64'd1 << req.size) - 1)) != 0) tally("burst.unaligned");
+    if (req.lock) tally("burst.exclusive");
+    if (req.dec.kind != DEC_OK) return;
+    tally($sformatf("burst.lines%0d", req.nlines));
+    tally($sformatf(
+          "interleave.ways%0d.gran%0d",
+          model.win[req.host][req.dec.win].ways,
+          model.win[req.host][req.dec.win].gran_log
+          ));
+    if (req.dec.lx >= model.fmap_entries) return;
+    e = model.entry(req.host, int'(req.dec.lx));
+    if (!e.valid) return;
+    for (int i = 1; i < req.nlines; i++) begin
+      addr_t d0 = model.dev_line(e.dx, req.dec.logical, i - 1) << 6;
+      addr_t d1 = model.dev_line(e.dx, req.dec.logical, i) << 6;
+      if ((d1 >> model.chan_g) == (d0 >> model.chan_g)) continue;
+      if (model.chan_port(d0) != model.chan_port(d1)) tally("channel.split");
+      else if (model.chan_p > 0) tally("channel.fold_one_piece");
+    end
+  endfunction
+
+  function longint host_line_key(int h, addr_t dev);
+    return (longint'(h) << 44) | longint'(dev);
+  endfunction
+
+  function clm_tb_log_exp expect_log(int kind, int h, int port, int id, addr_t addr, longint t_lo,
+                                     longint t_hi, int source, bit optional);
+    clm_tb_log_exp e = new();
+    e.kind = kind;
+    e.host = h;
+    e.port = port;
+    e.id = id;
+    e.addr = addr;
+    e.t_lo = t_lo;
+    e.t_hi = t_hi;
+    e.source = source;
+    e.optional = optional;
+    log_exp.push_back(e);
+    return e;
+  endfunction
+
+  // block reset: everything in flight is lost
+  function void reset(longint t_release);
+    rd_q.delete();
+    wr_q.delete();
+    pending.delete();
+    foreach (unclaimed[d]) foreach (unclaimed[d][i]) unclaimed[d][i].stale = 1;
+    unclaimed.delete();
+    for (int h = 0; h < MAX_HOSTS; h++) begin
+      r_cur[h] = null;
+      outstanding[h] = 0;
+      host_stopped[h] = 0;
+      host_going_down[h] = 0;
+    end
+    log_exp.delete();
+    last_log_ts = -1;
+    last_log_source = -1;
+    t_reset_release = t_release;
+  endfunction
+
+  // requests
+
+  function void accept(clm_tb_req req);
+    longint k = longint'(req.host) * 256 + req.id;
+    req.t_acc = now;
+    req.seq   = seq_next[req.host]++;
+    req.dec   = model.decode(req.host, req.addr, req.len, req.size, req.burst);
+    if (req.dec.kind == DEC_OK && req.dec.nlines != req.nlines)
+      fail($sformatf("testbench line count mismatch for %s", req.describe()));
+    if (req.write) wr_q[k].push_back(req);
+    else rd_q[k].push_back(req);
+    outstanding[req.host]++;
+    cover_request(req);
+    if (req.dec.kind == DEC_OK && req.dec.lx < model.fmap_entries)
+      pending[model.key(req.host, int'(req.dec.lx))].push_back(req);
+    if (verbose)
+      $display("%0d accept %s dec %0d lx %0d", now, req.describe(), req.dec.kind, req.dec.lx);
+  endfunction
+
+  function void unpend(clm_tb_req req);
+    longint k;
+    if (req.dec.kind != DEC_OK || req.dec.lx >= model.fmap_entries) return;
+    k = model.key(req.host, int'(req.dec.lx));
+    if (!pending.exists(k)) return;
+    foreach (pending[k][i]) begin
+      if (pending[k][i] == req) begin
+        pending[k].delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // versions of a request that allow the access
+  function bit version_allows(clm_tb_version v, bit write);
+    return v.entry.valid && (!write || v.entry.rw);
+  endfunction
+
+  // an access of version v at time t is legal unless the release that ended v completed or zero-filled
+  function string version_late(clm_tb_version v, int dx, longint t);
+    if (v.ender == null) return "";
+    if (v.ender.t_done >= 0 && t > v.ender.t_done)
+      return $sformatf(
+          "access after release of host %0d lx %0d completed at %0d",
+          v.ender.host,
+          v.ender.lx,
+          v.ender.t_done
+      );
+    if (v.ender.owner && v.ender.t_zero_first >= 0 && t > v.ender.t_zero_first && v.ender.dx == dx)
+      return $sformatf(
+          "access of the old holding after zero-fill of dx 0x%0h began at %0d",
+          v.ender.dx,
+          v.ender.t_zero_first
+      );
+    return "";
+  endfunction
+
+  function int required_version(addr_t dev, longint t_issue);
+    int required = 0;
+    if (!bver_time.exists(dev)) return 0;
+    foreach (bver_time[dev][i])
+    if (bver_time[dev][i] <= t_issue && bver_value[dev][i] > required)
+      required = bver_value[dev][i];
+    return required;
+  endfunction
+
+  // read data and responses
+
+  function void r_beat(int h, int rid, line_t data, int resp, bit last, int user);
+    clm_tb_req req;
+    longint k = longint'(h) * 256 + rid;
+    if (r_cur[h] == null) begin
+      if (!rd_q.exists(k) || rd_q[k].size() == 0)
+        fail($sformatf("host %0d: R with id %0d and no read outstanding", h, rid));
+      r_cur[h] = rd_q[k][0];
+    end
+    req = r_cur[h];
+    if (req.id != rid)
+      fail($sformatf(
+           "host %0d: R beats of id %0d interleaved into the burst of %s", h, rid, req.describe()));
+    req.rdata.push_back(data);
+    req.rresp.push_back(resp);
+    req.ruser.push_back(user);
+    if (last != (req.rdata.size() == req.len + 1))
+      fail($sformatf(
+           "host %0d: RLAST %0d on beat %0d of %s", h, last, req.rdata.size() - 1, req.describe()));
+    if (!last) return;
+    r_cur[h] = null;
+    void'(rd_q[k].pop_front());
+    resolve_read(req);
+  endfunction
+
+  function bit beats_all(clm_tb_req req, int resp, bit zero_data);
+    foreach (req.rresp[b]) begin
+      if (req.rresp[b] != resp) return 0;
+      if (zero_data && req.rdata[b] != '0) return 0;
+      if (req.ruser[b] != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  function void expect_host_log(clm_tb_req req, int kind, bit optional);
+    // the entry may have been read from the log before the response came
+    if (req.logged >= 0) begin
+      if (req.logged != kind)
+        fail($sformatf(
+             "%s logged as type %0d before its response, answered as type %0d",
+             req.describe(),
+             req.logged,
+             kind
+             ));
+      return;
+    end
+    void'(expect_log(
+        kind,
+        req.host,
+        0,
+        req.id,
+        req.addr & ((64'd1 << HOST_ADDR_BITS) - 1),
+        req.t_acc,
+        (req.t_resp >= 0) ? req.t_resp : now,
+        req.host,
+        optional
+    ));
+  endfunction
+
+  function void finish_req(clm_tb_req req, int outcome);
+    req.t_resp = now;
+    req.done = 1;
+    req.outcome = outcome;
+    outstanding[req.host]--;
+    unpend(req);
+    if (outcome == OUT_DECODE || outcome == OUT_ISOLATION) errors_seen++;
+    if (outcome == OUT_ISOLATION) tally(req.write ? "write.isolation" : "read.isolation");
+  endfunction
+
+  // claims one memory read per line through version v, or returns 0
+  function bit try_claim(clm_tb_req req, clm_tb_version v, ref clm_tb_mem_event claims[$]);
+    claims.delete();
+    for (int i = 0; i < req.nlines; i++) begin
+      addr_t dev = model.dev_line(v.entry.dx, req.dec.logical, i);
+      int line_resp = -1;
+      line_t line_data = '0;
+      clm_tb_mem_event found = null;
+      bit seen = 0;
+      foreach (req.rresp[b]) begin
+        if (req.beat_line[b] != i) continue;
+        if (!seen) begin
+          line_resp = req.rresp[b];
+          line_data = req.rdata[b];
+          seen = 1;
+        end else if (req.rresp[b] != line_resp || (line_resp == RESP_OKAY && req.rdata[b] != line_data)) begin
+          return 0;
+        end
+      end
+      if (!seen) continue;
+      if (line_resp != RESP_OKAY && line_resp != RESP_SLVERR) return 0;
+      if (!unclaimed.exists(dev)) return 0;
+      foreach (unclaimed[dev][e]) begin
+        clm_tb_mem_event ev = unclaimed[dev][e];
+        if (ev.t_addr <= req.t_acc || ev.t_done < 0 || ev.t_done >= now) continue;
+        if (line_resp == RESP_OKAY && (ev.poison || ev.err || ev.data != line_data)) continue;
+        if (line_resp == RESP_SLVERR && !(ev.poison || ev.err)) continue;
+        found = ev;
+        break;
+      end
+      if (found == null) return 0;
+      claims.push_back(found);
+    end
+    return 1;
+  endfunction
+
+  function void claim(clm_tb_mem_event ev, clm_tb_req req);
+    foreach (unclaimed[ev.dev_line][e]) begin
+      if (unclaimed[ev.dev_line][e] == ev) begin
+        unclaimed[ev.dev_line].delete(e);
+        break;
+      end
+    end
+    ev.claimed = 1;
+    ev.req = req;
+    req.mem_events.push_back(ev);
+    if (ev.log != null && ev.log.host < 0) ev.log.host = req.host;
+  endfunction
+
+  function void resolve_read(clm_tb_req req);
+    clm_tb_version versions[$];
+    clm_tb_mem_event claims[$];
+    bit isolation_possible = 0;
+    req.t_resp = now;
+    reads_done[req.host]++;
+    if (req.maybe_dropped && host_stopped[req.host])
+      fail($sformatf("R after HOST_DOWN for %s", req.describe()));
+
+    // decode errors
+    if (req.dec.kind != DEC_OK) begin
+      bit ok = 0;
+      if (req.dec.kind inside {DEC_DECERR, DEC_EITHER}) ok |= beats_all(req, RESP_DECERR, 1);
+      if (req.dec.kind inside {DEC_BURST, DEC_EITHER}) ok |= beats_all(req, RESP_SLVERR, 1);
+      if (!ok)
+        fail($sformatf(
+             "expected a decode error with zero data for %s, got resp %p", req.describe(), req.rresp
+             ));
+      expect_host_log(req, EVT_DECODE, 0);
+      finish_req(req, OUT_DECODE);
+      return;
+    end
+    if (req.dec.lx >= model.fmap_entries) begin
+      if (!beats_all(req, RESP_SLVERR, 1))
+        fail($sformatf(
+             "expected SLVERR with zero data (lx %0d beyond the map) for %s, got %p",
+             req.dec.lx,
+             req.describe(),
+             req.rresp
+             ));
+      expect_host_log(req, EVT_ISOLATION, 0);
+      finish_req(req, OUT_ISOLATION);
+      return;
+    end
+
+    // through the map
+    model.possible(req.host, req.dec.lx, req.t_acc, now, versions);
+    foreach (versions[v]) begin
+      if (!version_allows(versions[v], 0)) begin
+        isolation_possible = 1;
+        continue;
+      end
+      if (try_claim(req, versions[v], claims)) begin
+        foreach (claims[c]) begin
+          int required = required_version(claims[c].dev_line, req.t_issue);
+          longint order_key = host_line_key(req.host, claims[c].dev_line);
+          string late = version_late(versions[v], int'(versions[v].entry.dx), claims[c].t_addr);
+          if (late != "") fail($sformatf("%s: %s", req.describe(), late));
+          if (claims[c].ver < required)
+            fail($sformatf(
+                 "%s read version %0d of device line 0x%0h, a write of version %0d had its B before the read was issued",
+                 req.describe(),
+                 claims[c].ver,
+                 claims[c].dev_line,
+                 required
+                 ));
+          foreach (rd_order_seq[order_key][o]) begin
+            if ((rd_order_seq[order_key][o] < req.seq && rd_order_ver[order_key][o] > claims[c].ver) ||
+                (rd_order_seq[order_key][o] > req.seq && rd_order_ver[order_key][o] < claims[c].ver))
+              fail($sformatf(
+                   "%s: reads of one host to device line 0x%0h out of AR order",
+                   req.describe(),
+                   claims[c].dev_line
+                   ));
+          end
+          rd_order_seq[order_key].push_back(req.seq);
+          rd_order_ver[order_key].push_back(claims[c].ver);
+          if (rd_order_seq[order_key].size() > 16) begin
+            void'(rd_order_seq[order_key].pop_front());
+            void'(rd_order_ver[order_key].pop_front());
+          end
+          claim(claims[c], req);
+          if (claims[c].poison) tally("read.poison");
+          if (claims[c].err) tally("read.memory_error");
+          if (claims[c].poison || claims[c].err) poison_seen++;
+        end
+        if (expect_level >= 0) begin
+          foreach (req.ruser[b])
+          if (req.ruser[b] != expect_level)
+            fail(
+                $sformatf(
+                "%s: RUSER %0d, expected load level %0d", req.describe(), req.ruser[b], expect_level
+                ));
+        end
+        if (req.logged >= 0)
+          fail($sformatf(
+               "%s was logged as type %0d and answered from memory", req.describe(), req.logged));
+        lines_read[req.host] += req.nlines;
+        finish_req(req, OUT_MEMORY);
+        return;
+      end
+    end
+    if (isolation_possible && beats_all(req, RESP_SLVERR, 1)) begin
+      expect_host_log(req, EVT_ISOLATION, 0);
+      finish_req(req, OUT_ISOLATION);
+      return;
+    end
+    begin
+      string text = $sformatf(
+          "read response matches no allowed outcome: %s, lx %0d, logical 0x%0h, resp %p",
+          req.describe(),
+          req.dec.lx,
+          req.dec.logical,
+          req.rresp
+      );
+      foreach (versions[v])
+      text = {
+        text,
+        $sformatf(
+            "\n  version valid %0d rw %0d dx 0x%0h from %0d..%0d to %0d..%0d",
+            versions[v].entry.valid,
+            versions[v].entry.rw,
+            versions[v].entry.dx,
+            versions[v].start_lo,
+            versions[v].start_hi,
+            versions[v].end_lo,
+            versions[v].end_hi
+        )
+      };
+      for (int i = 0; i < req.nlines; i++) begin
+        foreach (versions[v]) begin
+          addr_t dev;
+          if (!versions[v].entry.valid) continue;
+          dev = model.dev_line(versions[v].entry.dx, req.dec.logical, i);
+          text = {
+            text,
+            $sformatf(
+                "\n  line %0d device line 0x%0h: %0d unclaimed memory reads",
+                i,
+                dev,
+                unclaimed.exists(
+                    dev
+                ) ? unclaimed[dev].size() : 0
+            )
+          };
+        end
+      end
+      foreach (req.rdata[b])
+      text = {
+        text, $sformatf("\n  beat %0d resp %0d data %0h", b, req.rresp[b], req.rdata[b][63:0])
+      };
+      fail(text);
+    end
+  endfunction
+
+  function void b_resp(int h, int bid, int resp, int user);
+    clm_tb_req req;
+    clm_tb_version versions[$];
+    longint k = longint'(h) * 256 + bid;
+    bit isolation_possible = 0;
+    bit any_hit = 0;
+    if (!wr_q.exists(k) || wr_q[k].size() == 0)
+      fail($sformatf("host %0d: B with id %0d and no write outstanding", h, bid));
+    req = wr_q[k].pop_front();
+    req.t_resp = now;
+    req.bresp = resp;
+    writes_done[h]++;
+    if (req.maybe_dropped && host_stopped[h])
+      fail($sformatf("B after HOST_DOWN for %s", req.describe()));
+    foreach (req.line_hit[i]) any_hit |= req.line_hit[i];
+
+    if (req.dec.kind != DEC_OK) begin
+      bit ok = ((req.dec.kind inside {DEC_DECERR, DEC_EITHER}) && resp == RESP_DECERR) ||
+          ((req.dec.kind inside {DEC_BURST, DEC_EITHER}) && resp == RESP_SLVERR);
+      if (!ok || user != 0)
+        fail($sformatf(
+             "expected a decode error for %s, got BRESP %0d BUSER %0d", req.describe(), resp, user
+             ));
+      expect_host_log(req, EVT_DECODE, 0);
+      finish_req(req, OUT_DECODE);
+      return;
+    end
+    if (req.dec.lx >= model.fmap_entries) begin
+      if (resp != RESP_SLVERR || user != 0)
+        fail($sformatf(
+             "expected SLVERR (lx %0d beyond the map) for %s, got %0d",
+             req.dec.lx,
+             req.describe(),
+             resp
+             ));
+      expect_host_log(req, EVT_ISOLATION, 0);
+      finish_req(req, OUT_ISOLATION);
+      return;
+    end
+
+    model.possible(h, req.dec.lx, req.t_acc, now, versions);
+    if (resp == RESP_OKAY) begin
+      foreach (versions[v]) begin
+        bit all = 1;
+        if (!version_allows(versions[v], 1)) continue;
+        for (int i = 0; i < req.nlines; i++) begin
+          if (!req.line_hit[i] || req.line_hit_time[i] >= now ||
+              req.line_hit_dev[i] != model.dev_line(
+                  versions[v].entry.dx, req.dec.logical, i
+              ))
+            all = 0;
+        end
+        if (all) begin
+          for (int i = 0; i < req.nlines; i++) begin
+            addr_t dev = req.line_hit_dev[i];
+            bver_time[dev].push_back(now);
+            bver_value[dev].push_back(version[dev]);
+            if (bver_time[dev].size() > 8) begin
+              void'(bver_time[dev].pop_front());
+              void'(bver_value[dev].pop_front());
+            end
+          end
+          if (expect_level >= 0 && user != expect_level)
+            fail($sformatf(
+                 "%s: BUSER %0d, expected load level %0d", req.describe(), user, expect_level));
+          if (req.logged >= 0)
+            fail($sformatf("%s was logged as type %0d and answered OKAY", req.describe(), req.logged
+                 ));
+          lines_written[h] += req.nlines;
+          finish_req(req, OUT_MEMORY);
+          return;
+        end
+      end
+      begin
+        string text = $sformatf(
+            "B OKAY for %s before every line was accepted at memory through an allowed entry",
+            req.describe()
+        );
+        for (int i = 0; i < req.nlines; i++)
+        text = {
+          text,
+          $sformatf(
+              "\n  line %0d hit %0d at %0d device line 0x%0h",
+              i,
+              req.line_hit[i],
+              req.line_hit_time[i],
+              req.line_hit_dev[i]
+          )
+        };
+        foreach (versions[v])
+        text = {
+          text,
+          $sformatf(
+              "\n  version valid %0d rw %0d dx 0x%0h -> line0 0x%0h",
+              versions[v].entry.valid,
+              versions[v].entry.rw,
+              versions[v].entry.dx,
+              model.dev_line(
+                  versions[v].entry.dx, req.dec.logical, 0
+              )
+          )
+        };
+        fail(text);
+      end
+    end
+    foreach (versions[v]) if (!version_allows(versions[v], 1)) isolation_possible = 1;
+    if (resp == RESP_SLVERR && isolation_possible && !any_hit && user == 0) begin
+      expect_host_log(req, EVT_ISOLATION, 0);
+      finish_req(req, OUT_ISOLATION);
+      return;
+    end
+    fail($sformatf(
+         "write response %0d (BUSER %0d) matches no allowed outcome for %s (isolation possible %0d, lines at memory %0d)",
+         resp,
+         user,
+         req.describe(),
+         isolation_possible,
+         any_hit
+         ));
+  endfunction
+
+  // memory events
+
+  function int read_candidates(addr_t dev, longint t, clm_tb_req skip);
+    int dx = int'(dev >> (model.ext_log - 6));
+    int count = 0;
+    clm_tb_version versions[$];
+    if (!model.dx_holders.exists(dx)) return 0;
+    foreach (model.dx_holders[dx][k]) begin
+      longint key = model.dx_holders[dx][k];
+      if (!pending.exists(key)) continue;
+      foreach (pending[key][r]) begin
+        clm_tb_req req = pending[key][r];
+        bit hit = 0;
+        if (req.write || req.done || req == skip || req.t_acc >= t) continue;
+        model.possible(req.host, req.dec.lx, req.t_acc, t, versions);
+        foreach (versions[v]) begin
+          if (!version_allows(versions[v], 0) || versions[v].entry.dx != dx) continue;
+          if (version_late(versions[v], dx, t) != "") continue;
+          for (int i = 0; i < req.nlines; i++)
+          if (model.dev_line(versions[v].entry.dx, req.dec.logical, i) == dev) hit = 1;
+        end
+        if (hit) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function clm_tb_mem_event mem_read(int port, addr_t local_line, line_t data, bit poison, bit err,
+                                     longint t_valid, bit stale);
+    clm_tb_mem_event ev = new();
+    ev.port = port;
+    ev.local_line = local_line;
+    ev.dev_line = model.chan_device(port, local_line << 6) >> 6;
+    ev.data = data;
+    ev.poison = poison;
+    ev.err = err;
+    ev.t_valid = t_valid;
+    ev.t_addr = now;
+    ev.stale = stale;
+    ev.ver = version.exists(ev.dev_line) ? version[ev.dev_line] : 0;
+    mem_reads++;
+    if (stale) return ev;
+    if (model.chan_port(
+            ev.dev_line << 6
+        ) != port || (model.chan_local(
+            ev.dev_line << 6
+        ) >> 6) != local_line)
+      fail($sformatf(
+           "port %0d: local line 0x%0h is not in the range of the channel interleave",
+           port,
+           local_line
+           ));
+    unclaimed[ev.dev_line].push_back(ev);
+    begin
+      int candidates = read_candidates(ev.dev_line, now, null);
+      if (candidates < unclaimed[ev.dev_line].size())
+        fail($sformatf(
+             "port %0d read of local line 0x%0h (device line 0x%0h, dx 0x%0h): %0d unclaimed reads and only %0d host reads holding the extent",
+             port,
+             local_line,
+             ev.dev_line,
+             ev.dev_line >> (model.ext_log - 6),
+             unclaimed[ev.dev_line].size(),
+             candidates
+             ));
+    end
+    return ev;
+  endfunction
+
+  function void mem_read_done(clm_tb_mem_event ev);
+    ev.t_done = now;
+    if (ev.stale) return;
+    if (ev.poison || ev.err)
+      ev.log = expect_log(
+          ev.poison ? EVT_POISON : EVT_MEM_ERROR,
+          ev.req != null ? ev.req.host : -1,
+          ev.port,
+          -1,
+          ev.local_line << 6,
+          now,
+          now + LOG_SLACK,
+          num_hosts + 2 * ev.port,
+          0
+      );
+  endfunction
+
+  function clm_tb_op zero_fill_op(int dx, longint t);
+    foreach (model.ops[i]) begin
+      clm_tb_op op = model.ops[i];
+      if (op.kind == OPK_RELEASE && op.owner && op.dx == dx && op.t_cmd <= t && op.t_done < 0)
+        return op;
+    end
+    return null;
+  endfunction
+
+  function clm_tb_mem_event mem_write(int port, addr_t local_line, strb_t strb, line_t data,
+                                      longint t_valid, longint t_addr, bit stale);
+    clm_tb_mem_event ev = new();
+    int dx;
+    clm_tb_version versions[$];
+    ev.port = port;
+    ev.write = 1;
+    ev.local_line = local_line;
+    ev.dev_line = model.chan_device(port, local_line << 6) >> 6;
+    ev.data = data;
+    ev.strb = strb;
+    ev.t_valid = t_valid;
+    ev.t_addr = t_addr;
+    ev.t_data = now;
+    ev.stale = stale;
+    mem_writes++;
+    version[ev.dev_line] = (version.exists(ev.dev_line) ? version[ev.dev_line] : 0) + 1;
+    ev.ver = version[ev.dev_line];
+    if (stale) return ev;
+    if (model.chan_port(
+            ev.dev_line << 6
+        ) != port || (model.chan_local(
+            ev.dev_line << 6
+        ) >> 6) != local_line)
+      fail($sformatf(
+           "port %0d: local line 0x%0h is not in the range of the channel interleave",
+           port,
+           local_line
+           ));
+    dx = int'(ev.dev_line >> (model.ext_log - 6));
+
+    // zero-fill
+    if (strb == '1 && (data & clm_tb_strb_mask(strb)) == '0) begin
+      clm_tb_op op = zero_fill_op(dx, now);
+      if (op != null) begin
+        op.zero_writes++;
+        if (op.t_zero_first < 0) op.t_zero_first = now;
+        ev.op   = op;
+        ev.pass = (op.zero_writes <= op.lines) ? 1 : 2;
+        zero_writes++;
+        return ev;
+      end
+    end
+
+    // host writes
+    if (model.dx_holders.exists(dx)) begin
+      foreach (model.dx_holders[dx][k]) begin
+        longint key = model.dx_holders[dx][k];
+        if (!pending.exists(key)) continue;
+        foreach (pending[key][r]) begin
+          clm_tb_req req = pending[key][r];
+          if (!req.write || req.done || req.t_acc >= now) continue;
+          model.possible(req.host, req.dec.lx, req.t_acc, now, versions);
+          foreach (versions[v]) begin
+            if (!version_allows(versions[v], 1) || versions[v].entry.dx != dx) continue;
+            for (int i = 0; i < req.nlines; i++) begin
+              string  late;
+              longint order_key;
+              if (req.line_hit[i]) continue;
+              if (model.dev_line(versions[v].entry.dx, req.dec.logical, i) != ev.dev_line) continue;
+              if (req.line_strb[i] != strb) continue;
+              if (((req.line_data[i] ^ data) & clm_tb_strb_mask(strb)) != '0) continue;
+              late = version_late(versions[v], dx, now);
+              if (late != "") fail($sformatf("%s: %s", req.describe(), late));
+              order_key = host_line_key(req.host, ev.dev_line);
+              if (last_wseq.exists(order_key) && last_wseq[order_key] > req.seq)
+                fail($sformatf(
+                     "%s reached device line 0x%0h after a later write of the same host",
+                     req.describe(),
+                     ev.dev_line
+                     ));
+              last_wseq[order_key] = req.seq;
+              req.line_hit[i] = 1;
+              req.line_hit_time[i] = now;
+              req.line_hit_dev[i] = ev.dev_line;
+              ev.req = req;
+              req.mem_events.push_back(ev);
+              return ev;
+            end
+          end
+        end
+      end
+    end
+    fail($sformatf(
+         "port %0d write of local line 0x%0h (device line 0x%0h, dx 0x%0h, strobes %h) matches no write of a host holding the extent with RW, nor a zero-fill",
+         port,
+         local_line,
+         ev.dev_line,
+         dx,
+         strb
+         ));
+    return ev;
+  endfunction
+
+  function void mem_write_done(clm_tb_mem_event ev, int resp);
+    ev.t_done = now;
+    ev.resp   = resp;
+    if (ev.stale) return;
+    if (ev.op != null && resp != RESP_OKAY) begin
+      if (ev.pass == 1) ev.op.zero_errors_first++;
+      else ev.op.zero_errors_second++;
+    end
+    if (resp != RESP_OKAY) tally(ev.op != null ? "zero_fill.error" : "write.memory_error");
+    if (resp != RESP_OKAY)
+      ev.log = expect_log(
+          EVT_MEM_ERROR,
+          (ev.req != null) ? ev.req.host : -1,
+          ev.port,
+          -1,
+          ev.local_line << 6,
+          now,
+          now + LOG_SLACK,
+          num_hosts + 2 * ev.port + 1,
+          0
+      );
+  endfunction
+
+  // host-down and completions
+
+  function void host_down_started(int h);
+    foreach (rd_q[k]) foreach (rd_q[k][i]) if (rd_q[k][i].host == h) rd_q[k][i].maybe_dropped = 1;
+    foreach (wr_q[k]) foreach (wr_q[k][i]) if (wr_q[k][i].host == h) wr_q[k][i].maybe_dropped = 1;
+  endfunction
+
+  function void drop_req(clm_tb_req req, ref clm_tb_mem_event outstanding_events[$]);
+    clm_tb_version versions[$];
+    if (!req.maybe_dropped)
+      fail($sformatf("%s was accepted after HOST_DOWN and never answered", req.describe()));
+    if (req.dec.kind != DEC_OK) expect_host_log(req, EVT_DECODE, 1);
+    else if (req.dec.lx >= model.fmap_entries) expect_host_log(req, EVT_ISOLATION, 1);
+    else begin
+      model.possible(req.host, req.dec.lx, req.t_acc, now, versions);
+      foreach (versions[v]) begin
+        if (!version_allows(versions[v], req.write)) begin
+          expect_host_log(req, EVT_ISOLATION, 1);
+          break;
+        end
+      end
+      // a dropped read absorbs one returned memory read per line
+      if (!req.write) begin
+        for (int i = 0; i < req.nlines; i++) begin
+          bit taken = 0;
+          foreach (versions[v]) begin
+            addr_t dev;
+            if (taken || !version_allows(versions[v], 0)) continue;
+            dev = model.dev_line(versions[v].entry.dx, req.dec.logical, i);
+            if (!unclaimed.exists(dev)) continue;
+            foreach (unclaimed[dev][e]) begin
+              clm_tb_mem_event ev = unclaimed[dev][e];
+              if (ev.t_addr <= req.t_acc) continue;
+              if (ev.t_done < 0) begin
+                if (read_candidates(dev, now, req) == 0) outstanding_events.push_back(ev);
+                continue;
+              end
+              if (ev.log != null) ev.log.optional = 1;
+              claim(ev, req);
+              taken = 1;
+              break;
+            end
+          end
+        end
+      end else begin
+        foreach (req.line_hit[i]) if (req.line_hit[i]) lines_written[req.host]++;
+      end
+    end
+    req.done = 1;
+    req.outcome = OUT_DROPPED;
+    tally("host_down.request_dropped");
+    outstanding[req.host]--;
+    unpend(req);
+  endfunction
+
+  // returns the memory events of host h still outstanding at memory, which is a failure
+  function void host_down_done(int h, ref clm_tb_mem_event left[$]);
+    left.delete();
+    foreach (rd_q[k]) begin
+      for (int i = rd_q[k].size() - 1; i >= 0; i--) begin
+        if (rd_q[k][i].host != h) continue;
+        drop_req(rd_q[k][i], left);
+        rd_q[k].delete(i);
+      end
+    end
+    foreach (wr_q[k]) begin
+      for (int i = wr_q[k].size() - 1; i >= 0; i--) begin
+        if (wr_q[k][i].host != h) continue;
+        drop_req(wr_q[k][i], left);
+        wr_q[k].delete(i);
+      end
+    end
+    r_cur[h] = null;
+  endfunction
+
+  // log entries
+
+  function void log_entry(bit [31:0] word[4]);
+    int kind = int'(word[0][1:0]);
+    int h = int'(word[0][7:4]);
+    int port = int'(word[0][10:8]);
+    int id = int'(word[0][23:16]);
+    addr_t addr = {12'b0, word[2][19:0], word[1]};
+    longint ts = longint'(word[3]);
+    longint t_event = ts + t_reset_release;
+    int source;
+    clm_tb_log_exp best = null;
+    log_read++;
+    foreach (log_exp[i]) begin
+      clm_tb_log_exp e = log_exp[i];
+      if (e.matched || e.kind != kind || e.addr != addr) continue;
+      if (kind inside {EVT_DECODE, EVT_ISOLATION}) begin
+        if (e.host != h || e.id != id || port != 0) continue;
+      end else begin
+        if (e.port != port || (e.host >= 0 && e.host != h)) continue;
+      end
+      if (t_event < e.t_lo - 2 || t_event > e.t_hi + 2) continue;
+      if (best == null || e.t_lo < best.t_lo) best = e;
+    end
+    if (best == null && kind inside {EVT_DECODE, EVT_ISOLATION})
+      best = early_host_event(kind, h, id, addr, t_event);
+    if (best == null) begin
+      string text = $sformatf(
+          "log entry type %0d host %0d port %0d id %0d addr 0x%0h timestamp %0d (cycle %0d) matches no expected event",
+          kind,
+          h,
+          port,
+          id,
+          addr,
+          ts,
+          t_event
+      );
+      foreach (log_exp[i])
+      if (!log_exp[i].matched) text = {text, "\n  expected ", log_exp[i].describe()};
+      fail(text);
+    end
+    best.matched = 1;
+    log_matched++;
+    source = (kind inside {EVT_DECODE, EVT_ISOLATION}) ? h : best.source;
+    if (ts < last_log_ts || (ts == last_log_ts && source <= last_log_source))
+      fail($sformatf(
+           "log entry %s (timestamp %0d, source %0d) out of order after timestamp %0d source %0d",
+           best.describe(),
+           ts,
+           source,
+           last_log_ts,
+           last_log_source
+           ));
+    if (ts == last_log_ts) begin
+      log_same_cycle++;
+      tally("log.same_cycle");
+    end
+    tally($sformatf("log.type%0d", kind));
+    last_log_ts = ts;
+    last_log_source = source;
+  endfunction
+
+  // a host event logged before its request was answered
+  function clm_tb_log_exp early_host_event(int kind, int h, int id, addr_t addr, longint t_event);
+    longint k = longint'(h) * 256 + id;
+    clm_tb_req reqs[$];
+    if (rd_q.exists(k)) foreach (rd_q[k][i]) reqs.push_back(rd_q[k][i]);
+    if (wr_q.exists(k)) foreach (wr_q[k][i]) reqs.push_back(wr_q[k][i]);
+    foreach (reqs[i]) begin
+      clm_tb_req req = reqs[i];
+      clm_tb_version versions[$];
+      bit possible = 0;
+      if (req.done || req.logged >= 0 || (req.addr & ((64'd1 << HOST_ADDR_BITS) - 1)) != addr)
+        continue;
+      if (t_event < req.t_acc - 2 || t_event > now + 2) continue;
+      if (kind == EVT_DECODE) begin
+        possible = (req.dec.kind != DEC_OK);
+      end else if (req.dec.kind == DEC_OK) begin
+        if (req.dec.lx >= model.fmap_entries) begin
+          possible = 1;
+        end else begin
+          model.possible(req.host, req.dec.lx, req.t_acc, now, versions);
+          foreach (versions[v]) if (!version_allows(versions[v], req.write)) possible = 1;
+        end
+      end
+      if (!possible) continue;
+      req.logged = kind;
+      return expect_log(kind, h, 0, id, addr, req.t_acc, now, h, 0);
+    end
+    return null;
+  endfunction
+
+  // every log event accounted for once the log is drained: matched or counted lost
+  function void log_account(longint lost);
+    int required = 0, optional = 0, matched = 0;
+    foreach (log_exp[i]) begin
+      if (log_exp[i].optional) optional++;
+      else required++;
+      if (log_exp[i].matched) matched++;
+    end
+    if (lost > 0) tally("log.lost");
+    if (matched + lost < required || matched + lost > required + optional) begin
+      string text = $sformatf(
+          "log accounting: %0d entries matched, %0d lost, %0d events expected and %0d optional",
+          matched,
+          lost,
+          required,
+          optional
+      );
+      foreach (log_exp[i])
+      if (!log_exp[i].matched && !log_exp[i].optional)
+        text = {text, "\n  missing ", log_exp[i].describe()};
+      fail(text);
+    end
+  endfunction
+
+  function int outstanding_total();
+    int total = 0;
+    for (int h = 0; h < num_hosts; h++) total += outstanding[h];
+    return total;
+  endfunction
+
+  // nothing left in flight and no memory read without its host read
+  function void report_cover();
+    foreach (cover_count[name]) $display("cover %s %0d", name, cover_count[name]);
+  endfunction
+
+  function void final_check();
+    foreach (rd_q[k])
+    foreach (rd_q[k][i]) fail($sformatf("no response for %s", rd_q[k][i].describe()));
+    foreach (wr_q[k])
+    foreach (wr_q[k][i]) fail($sformatf("no response for %s", wr_q[k][i].describe()));
+    foreach (unclaimed[d])
+    foreach (unclaimed[d][i])
+    if (!unclaimed[d][i].stale)
+      fail($sformatf(
+           "memory read of device line 0x%0h at port %0d (cycle %0d) reached no host",
+           d,
+           unclaimed[d][i].port,
+           unclaimed[d][i].t_addr
+           ));
+  endfunction
+endclass

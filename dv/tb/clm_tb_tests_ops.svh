@@ -1,0 +1,1271 @@
+// one host keeping reads or writes outstanding
+class clm_tb_ops_load;
+  clm_tb_env env;
+  int h;
+  clm_tb_rng rng;
+  addr_t pool[$];
+
+  // knobs
+  int lines = 1;
+  int max_lines = 64;
+
+  // offered lines per 1000 cycles, 0 for as many as max_lines allows
+  int rate = 0;
+  int write_pct = 0;
+  int ids = 16;
+  bit stop;
+  bit done;
+
+  function new(clm_tb_env env, int h);
+    this.env = env;
+    this.h = h;
+    rng = new(env.seed * 64'h5D + 64'(h) * 64'h3A7 + 64'h11);
+  endfunction
+
+  function bit room();
+    int held = env.sb.outstanding[h] + env.host[h].queued();
+    return (held + 1) * lines <= max_lines;
+  endfunction
+
+  function void issue();
+    addr_t addr = pool[rng.below(pool.size())];
+    int id = rng.below(ids);
+    if (rng.chance(write_pct)) void'(env.host[h].write(id, addr, lines - 1, 6, BURST_INCR));
+    else void'(env.host[h].read(id, addr, lines - 1, 6, BURST_INCR));
+  endfunction
+
+  task automatic run();
+    longint credit = 0;
+    longint credit_limit = 1000 * longint'(max_lines);
+    if (pool.size() == 0) env.sb.fail($sformatf("load of host %0d has no address", h));
+    while (!stop) begin
+      if (rate > 0) begin
+        credit += longint'(rate);
+        if (credit > credit_limit) credit = credit_limit;
+      end
+      while (!stop && env.host[h].link_up && room() && (rate == 0 || credit >= 1000 * lines)) begin
+        issue();
+        if (rate > 0) credit -= 1000 * lines;
+      end
+      @(posedge env.apb.clk);
+    end
+    done = 1;
+  endtask
+endclass
+
+// helpers of the release and target tests
+class clm_tb_ops_base extends clm_tb_test;
+  clm_tb_ops_load loads[$];
+
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // host 5, or host 1 in the small build
+  function int host_five();
+    return (env.num_hosts > 5) ? 5 : 1;
+  endfunction
+
+  function addr_t device(int h, int lx, addr_t offset);
+    return (addr_t'(model.entry(h, lx).dx) << model.ext_log) + offset;
+  endfunction
+
+  // extent offsets on one port, any port for -1
+  function void offsets_on(int h, int lx, int port, int lines, ref addr_t pool[$]);
+    addr_t extent = addr_t'(1) << model.ext_log;
+    addr_t step = addr_t'(lines) * LINE_BYTES;
+    for (addr_t offset = 0; offset + step <= extent; offset += step) begin
+      bit same = 1;
+      for (int i = 0; i < lines && port >= 0; i++) begin
+        if (model.chan_port(device(h, lx, offset + addr_t'(i) * LINE_BYTES)) != port) same = 0;
+      end
+      if (same) pool.push_back(env.addr_of(h, lx, offset));
+    end
+  endfunction
+
+  function clm_tb_ops_load add_load(int h);
+    clm_tb_ops_load load = new(env, h);
+    loads.push_back(load);
+    return load;
+  endfunction
+
+  task automatic start_loads();
+    foreach (loads[i]) begin
+      automatic clm_tb_ops_load load = loads[i];
+      fork
+        load.run();
+      join_none
+    end
+  endtask
+
+  task automatic stop_loads();
+    foreach (loads[i]) loads[i].stop = 1;
+    foreach (loads[i]) while (!loads[i].done) @(posedge env.apb.clk);
+    loads.delete();
+  endtask
+
+  function void snapshot(ref longint lines[MAX_HOSTS]);
+    for (int h = 0; h < MAX_HOSTS; h++) lines[h] = sb.lines_read[h] + sb.lines_written[h];
+  endfunction
+
+  // command with its operation followed
+  task automatic command_op(int opcode, bit [31:0] arg0, bit [31:0] arg1, int expected,
+                            output clm_tb_op op);
+    clm_tb_cmd_t command;
+    clm_tb_resp_t resp;
+    int tag;
+    bit slverr;
+    longint t_lo = env.now;
+    int h = int'(arg0[3:0]);
+    command.opcode = opcode;
+    command.arg = '{arg0, arg1, 0, 0};
+    if (opcode == OP_HOST_DOWN && h < MAX_HOSTS) sb.host_going_down[h] = 1;
+    model.propose(command, t_lo, fm.tag_next);
+    op = model.proposal_op;
+    fm.push(command, tag, slverr);
+    check(!slverr, $sformatf("command 0x%02h refused with PSLVERR", opcode));
+    fm.wait_resp(tag, resp);
+    fm.settle(command, tag, t_lo, resp, expected);
+    if (resp.status != ST_OK) op = null;
+  endtask
+
+  task automatic start_release(int h, int lx, int expected, output clm_tb_op op);
+    command_op(OP_RELEASE_EXTENT, h, lx, expected, op);
+  endtask
+
+  task automatic wait_op(clm_tb_op op, longint limit, string what);
+    longint t_end = env.now + limit;
+    while (op.t_done < 0) begin
+      if (env.now > t_end) sb.fail($sformatf("%s not completed after %0d cycles", what, limit));
+      @(posedge env.apb.clk);
+    end
+  endtask
+
+  // agent queues empty, W beats sent
+  task automatic wait_sent(int h, longint limit = 5000);
+    longint t_end = env.now + limit;
+    while (env.host[h].queued() > 0 || env.host[h].w_q.size() > 0) begin
+      if (env.now > t_end) sb.fail($sformatf("host %0d could not send its requests", h));
+      @(posedge env.apb.clk);
+    end
+  endtask
+
+  // full-line write presented by the test
+  function clm_tb_req make_write(int h, int id, addr_t addr, int len);
+    clm_tb_req req = env.host[h].make(1, id, addr, len, 6, BURST_INCR);
+    for (int b = 0; b <= len; b++) begin
+      req.beat_data.push_back(env.host[h].rng.line());
+      req.beat_strb.push_back(req.beat_lanes(b));
+    end
+    req.merge();
+    return req;
+  endfunction
+
+  task automatic present_write(int h, clm_tb_req req);
+    while (env.host[h].aw_cur != null) @(posedge env.apb.clk);
+    req.t_issue = env.now;
+    env.host[h].aw_cur = req;
+  endtask
+
+  task automatic present_read(int h, clm_tb_req req);
+    while (env.host[h].ar_cur != null) @(posedge env.apb.clk);
+    req.t_issue = env.now;
+    env.host[h].ar_cur = req;
+  endtask
+
+  // address accepted, W beats held back
+  task automatic hold_write(int h, clm_tb_req req);
+    longint t_end;
+    wait_sent(h);
+    env.host[h].gap_pct = 100;
+    present_write(h, req);
+    t_end = env.now + 2000;
+    while (req.t_acc < 0) begin
+      if (env.now > t_end) sb.fail($sformatf("host %0d: AW of a held write not accepted", h));
+      @(posedge env.apb.clk);
+    end
+  endtask
+
+  task automatic send_beats(int h, int count);
+    repeat (count) begin
+      longint t_end = env.now + 2000;
+      env.host[h].w_shown = 1;
+      do begin
+        if (env.now > t_end) sb.fail($sformatf("host %0d: W beat not accepted", h));
+        @(posedge env.apb.clk);
+      end while (env.host[h].w_shown);
+    end
+  endtask
+
+  task automatic stall_memory(bit on);
+    foreach (env.dram[p]) begin
+      env.dram[p].stall_from  = on ? env.now : -1;
+      env.dram[p].stall_until = on ? 64'h7FFF_FFFF_FFFF : -1;
+    end
+  endtask
+
+  // accesses ahead of the zero-fill of each line
+  function void check_ahead_of_zero(clm_tb_op op, clm_tb_req reqs[$]);
+    foreach (reqs[r]) begin
+      foreach (reqs[r].mem_events[e]) begin
+        clm_tb_mem_event ev = reqs[r].mem_events[e];
+        int old_at = -1;
+        int zero_at = -1;
+        if (ev.stale) continue;
+        if (env.dram[ev.port].history.exists(ev.local_line)) begin
+          foreach (env.dram[ev.port].history[ev.local_line][i]) begin
+            clm_tb_mem_event seen = env.dram[ev.port].history[ev.local_line][i];
+            if (seen == ev) old_at = i;
+            if (seen.op == op && zero_at < 0) zero_at = i;
+          end
+        end
+        if (zero_at < 0)
+          sb.fail($sformatf(
+                  "port %0d line 0x%0h: no zero-fill write among its last accesses",
+                  ev.port,
+                  ev.local_line
+                  ));
+        if (old_at > zero_at)
+          sb.fail($sformatf(
+                  "%s reached port %0d line 0x%0h after the zero-fill of dx 0x%0h",
+                  reqs[r].describe(),
+                  ev.port,
+                  ev.local_line,
+                  op.dx
+                  ));
+      end
+    end
+  endfunction
+
+  // nothing of host h after the release
+  function void check_none_after(clm_tb_op op, int h);
+    addr_t first = addr_t'(op.dx) << (model.ext_log - 6);
+    addr_t count = addr_t'(1) << (model.ext_log - 6);
+    for (addr_t d = first; d < first + count; d++) begin
+      int p = model.chan_port(d << 6);
+      addr_t line = model.chan_local(d << 6) >> 6;
+      if (!env.dram[p].history.exists(line)) continue;
+      foreach (env.dram[p].history[line][i]) begin
+        clm_tb_mem_event ev = env.dram[p].history[line][i];
+        if (ev.req == null || ev.req.host != h || ev.stale) continue;
+        if ((op.t_zero_first >= 0 && ev.t_addr > op.t_zero_first) || ev.t_addr > op.t_done)
+          sb.fail($sformatf(
+                  "%s reached device line 0x%0h at %0d, release of dx 0x%0h completed at %0d",
+                  ev.req.describe(),
+                  d,
+                  ev.t_addr,
+                  op.dx,
+                  op.t_done
+                  ));
+      end
+    end
+  endfunction
+
+  function void check_zero_reads(clm_tb_req reqs[$]);
+    foreach (reqs[r]) begin
+      string name = reqs[r].describe();
+      check(reqs[r].done && reqs[r].rdata.size() == reqs[r].len + 1, {name, " not answered"});
+      foreach (reqs[r].rdata[b]) begin
+        check(reqs[r].rresp[b] == RESP_OKAY, $sformatf("%s: beat %0d not OKAY", name, b));
+        check(reqs[r].rdata[b] == '0, $sformatf("%s: beat %0d not zero", name, b));
+      end
+    end
+  endfunction
+
+  function void check_slverr(clm_tb_req reqs[$]);
+    foreach (reqs[r]) begin
+      string name = reqs[r].describe();
+      if (reqs[r].write) begin
+        check(reqs[r].bresp == RESP_SLVERR, $sformatf("%s: BRESP %0d", name, reqs[r].bresp));
+      end else begin
+        foreach (reqs[r].rresp[b]) begin
+          check(reqs[r].rresp[b] == RESP_SLVERR, $sformatf(
+                "%s: beat %0d response %0d", name, b, reqs[r].rresp[b]));
+        end
+      end
+    end
+  endfunction
+
+  function void check_slverr_one(clm_tb_req req);
+    clm_tb_req reqs[$];
+    reqs.push_back(req);
+    check_slverr(reqs);
+  endfunction
+
+  function void check_okay(clm_tb_req reqs[$]);
+    foreach (reqs[r]) begin
+      string name = reqs[r].describe();
+      check(reqs[r].outcome == OUT_MEMORY, $sformatf("%s: not answered through memory", name));
+      if (reqs[r].write)
+        check(reqs[r].bresp == RESP_OKAY, $sformatf("%s: BRESP %0d", name, reqs[r].bresp));
+    end
+  endfunction
+endclass
+
+// release while the owner's writes wait at memory, then the extent added to another host
+class clm_tb_test_release_add extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int owner = 0;
+    int next_owner = 1;
+    int dx = 8;
+    addr_t offsets[$];
+    clm_tb_req held[$], early_reads[$], late[$], fresh[$];
+    clm_tb_op op;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(10, 30, 100);
+    window(owner, 0, 'h100, 1);
+    window(next_owner, 0, 'h200, 1);
+    env.map(owner, 0, dx, 1);
+    env.map(owner, 1, dx + 1, 1);
+
+    // old contents
+    for (int i = 0; i < 8; i++) begin
+      offsets.push_back(64'h400 * i + 64 * i);
+      void'(env.host[owner].write(i % 4, env.addr_of(owner, 0, offsets[i])));
+    end
+    env.wait_host(owner);
+
+    // writes held by AW and W backpressure
+    foreach (env.dram[p]) begin
+      env.dram[p].aw_ready_pct = 0;
+      env.dram[p].w_ready_pct  = 0;
+    end
+    for (int i = 0; i < 16; i++)
+      held.push_back(env.host[owner].write(
+                     i % 4, env.addr_of(owner, 0, offsets[i%8]), 0, 6, BURST_INCR, i % 3 == 0));
+    for (int i = 0; i < 4; i++) begin
+      offsets.push_back(64'h2000 + 64'h500 * i);
+      held.push_back(env.host[owner].write(
+                     4 + i, env.addr_of(owner, 0, offsets[$]), 3, 6, BURST_INCR));
+    end
+    for (int i = 0; i < 4; i++)
+      early_reads.push_back(env.host[owner].read(8 + i, env.addr_of(owner, 0, 64'h3000 + 64 * i)));
+    wait_sent(owner);
+    env.cycles(20);
+    foreach (held[i])
+      check(held[i].t_resp < 0, $sformatf(
+            "%s answered while memory held AW and W", held[i].describe()));
+
+    // release, then at once ADD elsewhere
+    start_release(owner, 0, ST_OK, op);
+    fm.add_extent(next_owner, 3, dx, 1, ST_BUSY);
+
+    // old owner after the cut-off
+    for (int i = 0; i < 4; i++)
+      late.push_back(env.host[owner].read(12, env.addr_of(owner, 0, offsets[i])));
+    late.push_back(env.host[owner].write(13, env.addr_of(owner, 0, offsets[1])));
+    late.push_back(env.host[owner].write(13, env.addr_of(owner, 0, offsets[8]), 3, 6, BURST_INCR));
+    env.cycles(300);
+    check(op.t_done < 0, "release completed while the owner's writes were held at memory");
+    fm.add_extent(next_owner, 3, dx, 1, ST_BUSY);
+
+    // memory takes writes, then zero-fill
+    foreach (env.dram[p]) begin
+      env.dram[p].aw_ready_pct = 100;
+      env.dram[p].w_ready_pct  = 100;
+    end
+    wait_op(op, 20000, "release of the owner");
+    env.map(next_owner, 3, dx, 1);
+    $display("release_add: release completed %0d cycles after the command", op.t_done - op.t_cmd);
+
+    // new owner reads zeros
+    foreach (offsets[i])
+      fresh.push_back(env.host[next_owner].read(
+                      i % 4, env.addr_of(next_owner, 3, offsets[i]), (i >= 8) ? 3 : 0, 6, BURST_INCR
+                      ));
+    for (int i = 0; i < 16; i++)
+      fresh.push_back(env.host[next_owner].read(
+                      4, env.addr_of(next_owner, 3, addr_t'(env.rng.below(1024)) * LINE_BYTES)));
+    env.wait_host(next_owner);
+    env.wait_host(owner);
+    check_zero_reads(fresh);
+
+    // old writes ahead of the zero-fill
+    check_okay(held);
+    check_okay(early_reads);
+    check_ahead_of_zero(op, held);
+    check_slverr(late);
+    check_none_after(op, owner);
+    write_read(next_owner, env.addr_of(next_owner, 3, offsets[2]), 2);
+  endtask
+endclass
+
+// the host's link drops in the middle of a write burst during its own release, then HOST_DOWN
+class clm_tb_test_release_link_drop extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int h = host_five();
+    clm_tb_req held, after;
+    clm_tb_op release_op, down_op;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(20, 60, 80);
+    window(h, 0, 'h100, 1);
+    env.map(h, 0, 20, 1);
+    env.map(h, 1, 21, 1);
+
+    // traffic in flight at the release
+    for (int i = 0; i < 12; i++) begin
+      void'(env.host[h].write(
+          i % 4, env.addr_of(h, 0, 64'h100 * i), (i % 3 == 0) ? 3 : 0, 6, BURST_INCR
+      ));
+      void'(env.host[h].read(
+          4 + i % 4, env.addr_of(h, 0, 64'h1000 + 64'h100 * i), i % 4, 6, BURST_INCR
+      ));
+    end
+    wait_sent(h);
+
+    // four-beat write, two beats sent
+    held = make_write(h, 9, env.addr_of(h, 0, 64'h3000), 3);
+    hold_write(h, held);
+    send_beats(h, 2);
+    env.cycles(10);
+    start_release(h, 0, ST_OK, release_op);
+    env.cycles(200);
+    check(release_op.t_done < 0,
+          "release completed while a write burst of the host was half received");
+
+    // link lost mid-burst, then HOST_DOWN
+    env.host[h].drop_link();
+    command_op(OP_HOST_DOWN, h, 0, ST_OK, down_op);
+    wait_op(release_op, 30000, "release of the host");
+    wait_op(down_op, 30000, "HOST_DOWN of the host");
+    $display(
+        "release_link_drop: release completed %0d cycles after its command, HOST_DOWN %0d cycles after its own",
+        release_op.t_done - release_op.t_cmd, down_op.t_done - down_op.t_cmd);
+    check(down_op.t_done >= release_op.t_done,
+          "HOST_DOWN completed before the release of the host");
+    foreach (held.line_hit[i])
+      check(!held.line_hit[i], $sformatf("line %0d of the half-received write reached memory", i));
+    check_none_after(release_op, h);
+
+    // back up, extent still cut off
+    fm.host_up(h);
+    env.host[h].restart();
+    env.host[h].gap_pct = 0;
+    write_read(h, env.addr_of(h, 1, 64'h80), 1);
+    after = env.host[h].read(1, env.addr_of(h, 0, 64'h80));
+    env.wait_host(h);
+    check_slverr_one(after);
+  endtask
+endclass
+
+// release while the host's write to the extent waits for its data
+class clm_tb_test_release_stalled extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int h = host_five();
+    clm_tb_req held, second, read_behind, after;
+    clm_tb_req early[$];
+    clm_tb_op op;
+    longint t_data;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(10, 30, 100);
+    window(h, 0, 'h100, 1);
+    env.map(h, 0, 30, 1);
+    env.map(h, 1, 31, 1);
+    for (int i = 0; i < 4; i++) write_read(h, env.addr_of(h, 0, 64'h540 + 64 * i), i);
+
+    // held write, a write and a read behind it
+    held = make_write(h, 2, env.addr_of(h, 0, 64'h540), 0);
+    hold_write(h, held);
+    second = make_write(h, 3, env.addr_of(h, 0, 64'h580), 1);
+    present_write(h, second);
+    read_behind = env.host[h].make(0, 4, env.addr_of(h, 0, 64'h540), 0, 6, BURST_INCR);
+    present_read(h, read_behind);
+    env.cycles(40);
+    start_release(h, 0, ST_OK, op);
+    env.cycles(1000);
+    check(op.t_done < 0,
+          "release completed while a write of the host to the extent waited for its data");
+
+    // data sent, zero-fill follows
+    t_data = env.now;
+    env.host[h].gap_pct = 0;
+    wait_op(op, 20000, "release of the host");
+    env.wait_host(h);
+    $display(
+        "release_stalled: write data sent %0d cycles after the command, release completed %0d cycles after it; outcome of the write behind %0d, of the read behind %0d",
+        t_data - op.t_cmd, op.t_done - op.t_cmd, second.outcome, read_behind.outcome);
+
+    // accesses ahead of the zero-fill
+    early.push_back(held);
+    check_okay(early);
+    if (second.outcome == OUT_MEMORY) early.push_back(second);
+    if (read_behind.outcome == OUT_MEMORY) early.push_back(read_behind);
+    check_ahead_of_zero(op, early);
+    check_none_after(op, h);
+    after = env.host[h].write(5, env.addr_of(h, 0, 64'h540));
+    env.wait_host(h);
+    check_slverr_one(after);
+  endtask
+endclass
+
+// release of a capped, low-weight host while every other host loads the ports
+class clm_tb_test_release_capped extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int capped = host_five();
+    int outstanding;
+    clm_tb_op op;
+    env.watchdog = 400000;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(20, 40, 100);
+    for (int h = 0; h < env.num_hosts; h++) begin
+      window(h, 0, 'h100 + 'h10 * h, 1);
+      env.map(h, 0, 2 * h, 1);
+      env.map(h, 1, 2 * h + 1, 1);
+      if (h == capped) fm.set_qos(h, 1, 75, 48);
+      else fm.set_qos(h, 8, 0, 64);
+    end
+    for (int h = 0; h < env.num_hosts; h++) begin
+      clm_tb_ops_load load = add_load(h);
+      offsets_on(h, 0, -1, 1, load.pool);
+      offsets_on(h, 1, -1, 1, load.pool);
+      if (h == capped) begin
+        load.write_pct = 50;
+        load.max_lines = 128;
+      end
+    end
+    start_loads();
+    env.cycles(3000);
+    outstanding = sb.outstanding[capped];
+    start_release(capped, 0, ST_OK, op);
+    wait_op(op, 30000, "release of the capped host");
+    $display(
+        "release_capped: host %0d (weight 1, cap 75/256 line a cycle, quota 48) had %0d requests outstanding; its release completed %0d cycles after the command",
+        capped, outstanding, op.t_done - op.t_cmd);
+    stop_loads();
+    env.wait_idle(50000);
+    check_none_after(op, capped);
+  endtask
+endclass
+
+// SHARE_EXTENT twice with one host
+class clm_tb_test_share_twice extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int owner = 0;
+    int sharer = 1;
+    clm_tb_req read, missing;
+    clm_tb_op op;
+    env.start();
+    window(owner, 0, 'h100, 1);
+    window(sharer, 0, 'h200, 1);
+    env.map(owner, 0, 40, 1);
+    write_read(owner, env.addr_of(owner, 0, 64'h140), 1);
+    env.share(sharer, 2, 40, 0);
+
+    // second share, same and other lx, owner
+    fm.share_extent(sharer, 2, 40, 0, ST_ALREADY);
+    fm.share_extent(sharer, 5, 40, 0, ST_ALREADY);
+    fm.share_extent(sharer, 5, 40, 1, ST_ALREADY);
+    fm.share_extent(owner, 6, 40, 0, ST_ALREADY);
+    read = env.host[sharer].read(1, env.addr_of(sharer, 2, 64'h140));
+    missing = env.host[sharer].read(1, env.addr_of(sharer, 5, 64'h140));
+    env.wait_host(sharer);
+    check(read.rresp[0] == RESP_OKAY, "the sharer reads through its share");
+    check_slverr_one(missing);
+
+    // shared again after its release
+    fm.release_extent(owner, 0, ST_HAS_SHARERS);
+    start_release(sharer, 2, ST_OK, op);
+    wait_op(op, 20000, "release of the sharer");
+    env.forget(sharer, 2);
+    env.share(sharer, 5, 40, 0);
+    fm.share_extent(sharer, 2, 40, 0, ST_ALREADY);
+    read = env.host[sharer].read(1, env.addr_of(sharer, 5, 64'h140));
+    env.wait_host(sharer);
+    check(read.rresp[0] == RESP_OKAY, "the sharer reads through its second share");
+  endtask
+endclass
+
+// ADD_EXTENT and SHARE_EXTENT against the device size at several extent sizes
+class clm_tb_test_dx_limit extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int sizes[$];
+    int refused = 0;
+    int dx_field_max = (1 << 14) - 1;
+    env.watchdog = 400000;
+    env.start();
+    if (env.large_build) sizes = '{16, 28, 29, 30};
+    else sizes = '{16, 27, 28, 29, 30};
+    foreach (sizes[s]) begin
+      int log_size = sizes[s];
+      longint by_device = longint'(1) << (env.dev_aw - log_size);
+      int limit = (by_device < longint'(env.own_entries)) ? int'(by_device) : env.own_entries;
+      longint window_units = (log_size > 28) ? (longint'(1) << (log_size - 28)) : 1;
+      addr_t last = (addr_t'(1) << log_size) - addr_t'(LINE_BYTES);
+      clm_tb_req read;
+      if (s > 0) env.reset_block();
+      fm.set_extent_size(log_size);
+
+      // dx at and beyond the limit
+      // The 14-bit dx field reaches the limit only at extents of 512 MiB and up in the large build.
+      if (limit <= dx_field_max) begin
+        fm.add_extent(0, 0, limit, 1, ST_BAD_ARG);
+        fm.add_extent(0, 0, dx_field_max, 1, ST_BAD_ARG);
+        fm.share_extent(1, 0, limit, 0, ST_BAD_ARG);
+        fm.share_extent(1, 0, dx_field_max, 0, ST_BAD_ARG);
+        refused++;
+      end
+
+      // last dx below the limit
+      fm.share_extent(1, 0, limit - 1, 0, ST_NOT_OWNED);
+      window(0, 0, 'h100, window_units);
+      window(1, 0, 'h200, window_units);
+      env.map(0, 0, limit - 1, 1);
+      env.share(1, 0, limit - 1, 0);
+      write_read(0, env.addr_of(0, 0, 0), 1);
+      write_read(0, env.addr_of(0, 0, last), 2);
+      read = env.host[1].read(3, env.addr_of(1, 0, last));
+      env.wait_host(1);
+      check(read.rresp[0] == RESP_OKAY, "the sharer reads the last line of the device extent");
+      $display("dx_limit: extent 2^%0d bytes, DX_LIMIT %0d, top line of dx %0d at device 0x%0h",
+               log_size, limit, limit - 1, device(0, 0, last));
+    end
+    check(refused >= 2, "fewer than two extent sizes put the limit within the dx field");
+  endtask
+endclass
+
+// SET_QOS quota bounds, and a five-line piece at quota 5 on an idle port
+class clm_tb_test_quota_min extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // five-line narrow reads, peak lines at memory
+  task automatic pieces(int h, int port, output int peak);
+    clm_tb_req reads[$];
+    longint t_end = env.now + 20000;
+    peak = 0;
+    for (int k = 0; k < 8; k++) begin
+      clm_tb_req req = env.host[h].read(
+          k % 4, env.addr_of(h, 0, 64'h20 + 64'h140 * k), 7, 5, BURST_INCR
+      );
+      check(req.nlines == 5, "a 256-byte narrow read from offset 0x20 touches five lines");
+      reads.push_back(req);
+    end
+    while (!env.host[h].idle()) begin
+      if (env.dram[port].rd.size() > peak) peak = env.dram[port].rd.size();
+      if (env.now > t_end) sb.fail("five-line pieces not served");
+      @(posedge env.apb.clk);
+    end
+    foreach (reads[r]) begin
+      foreach (reads[r].rresp[b]) begin
+        check(reads[r].rresp[b] == RESP_OKAY, $sformatf("%s: SLVERR", reads[r].describe()));
+      end
+    end
+  endtask
+
+  task automatic body();
+    int h = 0;
+    int port;
+    int peak_low, peak_high;
+    clm_tb_req write;
+    env.start();
+    fm.set_qos(h, 1, 0, 0, ST_BAD_ARG);
+    fm.set_qos(h, 1, 0, 3, ST_BAD_ARG);
+    fm.set_qos(h, 1, 0, 4, ST_BAD_ARG);
+    fm.set_qos(h, 1, 0, 5);
+
+    // 4 KiB granules keep a piece on one port
+    fm.set_channel(clm_tb_log2(longint'(env.num_ports)), 12, 0);
+    window(h, 0, 'h100, 1);
+    env.map(h, 0, 50, 1);
+    port = model.chan_port(device(h, 0, 0));
+    for (int i = 0; i < 60; i++) begin
+      check(model.chan_port(device(h, 0, 64 * i)) == port, "the pieces leave one channel granule");
+    end
+    foreach (env.dram[p]) env.dram[p].configure(200, 200, 100);
+
+    write = env.host[h].write(1, env.addr_of(h, 0, 64'h20), 7, 5, BURST_INCR, 1);
+    check(write.nlines == 5, "the five-line write");
+    env.wait_host(h, 20000);
+    check(write.bresp == RESP_OKAY, "the five-line write at quota 5");
+    pieces(h, port, peak_low);
+
+    // same reads at quota 64
+    fm.set_qos(h, 1, 0, 64);
+    pieces(h, port, peak_high);
+    $display("quota_min: at most %0d lines of host %0d at memory with quota 5, %0d with quota 64",
+             peak_low, h, peak_high);
+    check(peak_low <= 5, $sformatf("%0d lines at memory with a quota of 5", peak_low));
+    check(peak_low == 5, $sformatf(
+          "a five-line piece never had its lines at memory together (peak %0d)", peak_low));
+    check(peak_high > 5, $sformatf("pieces did not overlap with quota 64 (peak %0d)", peak_high));
+  endtask
+endclass
+
+// zero-fill writes of one line answered with an error, once and twice
+class clm_tb_test_zero_fail extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // memory-error entries of a line
+  function int logged(int port, addr_t line);
+    int count = 0;
+    foreach (sb.log_exp[i]) begin
+      clm_tb_log_exp entry = sb.log_exp[i];
+      if (entry.matched && entry.kind == EVT_MEM_ERROR && entry.port == port && entry.addr == line << 6)
+        count++;
+    end
+    return count;
+  endfunction
+
+  task automatic body();
+    int h = 0;
+    int other = 1;
+    int port[2];
+    addr_t line[2];
+    addr_t offset[2] = '{64'h1040, 64'h2080};
+    clm_tb_op op[2];
+    clm_tb_req read;
+    clm_tb_req reads[$];
+    bit [31:0] lost;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(10, 30, 100);
+    window(h, 0, 'h100, 1);
+    window(other, 0, 'h200, 1);
+    env.map(h, 0, 60, 1);
+    env.map(h, 1, 61, 1);
+    for (int i = 0; i < 2; i++) begin
+      addr_t dev = device(h, i, offset[i]);
+      port[i] = model.chan_port(dev);
+      line[i] = model.chan_local(dev) >> 6;
+      write_read(h, env.addr_of(h, i, offset[i]), i);
+    end
+
+    // one error, second pass succeeds
+    env.dram[port[0]].berr_count[line[0]] = 1;
+    start_release(h, 0, ST_OK, op[0]);
+    wait_op(op[0], 30000, "release with one zero-fill error");
+    check(op[0].zero_errors_first == 1 && op[0].zero_errors_second == 0, $sformatf(
+          "zero-fill errors %0d and %0d", op[0].zero_errors_first, op[0].zero_errors_second));
+    check(op[0].zero_writes == 2 * op[0].lines, "two passes of zero-fill");
+    env.forget(h, 0);
+    env.map(other, 0, 60, 1);
+    read = env.host[other].read(1, env.addr_of(other, 0, offset[0]));
+    env.wait_host(other);
+    reads.push_back(read);
+    check_zero_reads(reads);
+
+    // errors on both passes
+    env.dram[port[1]].berr_count[line[1]] = 2;
+    start_release(h, 1, ST_OK, op[1]);
+    wait_op(op[1], 30000, "release with two zero-fill errors");
+    check(op[1].zero_errors_second == 1, "the second pass met its error");
+    env.forget(h, 1);
+    check(model.own_state[61] == OWN_RELEASING, "dx 61 releasing in the model");
+    fm.add_extent(other, 1, 61, 1, ST_NOT_FREE);
+    fm.add_extent(h, 1, 61, 1, ST_NOT_FREE);
+    fm.share_extent(other, 1, 61, 0, ST_NOT_OWNED);
+    read = env.host[h].read(1, env.addr_of(h, 1, offset[1]));
+    env.wait_host(h);
+    check_slverr_one(read);
+
+    // memory errors in the log
+    env.drain_log();
+    fm.read_ok(REG_LOST, lost);
+    check(lost == 0, $sformatf("%0d log events lost", lost));
+    $display(
+        "zero_fail: memory-error entries %0d for port %0d line 0x%0h and %0d for port %0d line 0x%0h",
+        logged(port[0], line[0]), port[0], line[0], logged(port[1], line[1]), port[1], line[1]);
+    check(logged(port[0], line[0]) == 1, "one memory-error entry for the first release");
+    check(logged(port[1], line[1]) == 2, "two memory-error entries for the second release");
+  endtask
+endclass
+
+// HOST_DOWN of a host whose release waits, with the engine queue full
+class clm_tb_test_hostdown_queue_full extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int h = host_five();
+    int others[$];
+    clm_tb_req held;
+    clm_tb_op release_op, down_op, op;
+    clm_tb_op queued[$];
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(10, 30, 100);
+    for (int o = 0; o < env.num_hosts && others.size() < 5; o++) if (o != h) others.push_back(o);
+    for (int i = 0; i <= others.size(); i++) begin
+      int host = (i == 0) ? h : others[i-1];
+      window(host, 0, 'h100 + 'h10 * host, 1);
+      env.map(host, 0, 10 + host, 1);
+    end
+
+    // unlinked write, other reads held
+    held = make_write(h, 1, env.addr_of(h, 0, 64'h200), 0);
+    hold_write(h, held);
+    stall_memory(1);
+    foreach (others[i]) begin
+      for (int k = 0; k < 4; k++)
+      void'(env.host[others[i]].read(k, env.addr_of(others[i], 0, 64'h440 * k)));
+    end
+    env.cycles(50);
+
+    // queue full, next release refused
+    start_release(h, 0, ST_OK, release_op);
+    for (int i = 0; i < 3; i++) begin
+      start_release(others[i], 0, ST_OK, op);
+      queued.push_back(op);
+    end
+    if (others.size() > 3) begin
+      start_release(others[3], 0, ST_BUSY, op);
+      start_release(others[4], 0, ST_BUSY, op);
+    end else begin
+      start_release(others[0], 0, ST_BUSY, op);
+    end
+
+    // HOST_DOWN needs no queue entry
+    command_op(OP_HOST_DOWN, h, 0, ST_OK, down_op);
+    env.host[h].abandon();
+    env.cycles(100);
+    check(release_op.t_done < 0 && down_op.t_done < 0, "operations completed with memory stalled");
+    stall_memory(0);
+    wait_op(release_op, 30000, "release of the host taken down");
+    wait_op(down_op, 30000, "HOST_DOWN");
+    foreach (queued[i]) wait_op(queued[i], 30000, "queued release");
+    $display(
+        "hostdown_queue_full: release of host %0d completed at %0d, HOST_DOWN at %0d, others at %0d %0d %0d",
+        h, release_op.t_done, down_op.t_done, queued[0].t_done, queued[1].t_done, queued[2].t_done);
+    check(down_op.t_done >= release_op.t_done, "HOST_DOWN completed before the host's release");
+    foreach (held.line_hit[i]) check(!held.line_hit[i], "the unlinked write reached memory");
+    check_none_after(release_op, h);
+
+    // queue free again, host back up
+    if (others.size() > 3) begin
+      start_release(others[3], 0, ST_OK, op);
+    end else begin
+      env.map(others[0], 1, 30, 1);
+      start_release(others[0], 1, ST_OK, op);
+    end
+    wait_op(op, 30000, "release after the queue drained");
+    fm.host_up(h);
+    env.host[h].restart();
+    env.host[h].gap_pct = 0;
+    env.map(h, 1, 40, 1);
+    write_read(h, env.addr_of(h, 1, 64'h40), 2);
+  endtask
+endclass
+
+// four-line reads against single-line reads filling a slow port
+class clm_tb_test_multi_line_starve extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int starved = 0;
+    int port = 0;
+    addr_t wide[$];
+    clm_tb_req reads[$];
+    clm_tb_op op;
+    longint worst = 0;
+    longint busy_sum = 0, busy_cycles = 0;
+    env.watchdog = 400000;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(10, 10, 100);
+    env.dram[port].configure(80, 80, 100);
+    for (int h = 0; h < env.num_hosts; h++) begin
+      window(h, 0, 'h100 + 'h10 * h, 1);
+      env.map(h, 0, 2 * h, 1);
+      env.map(h, 1, 2 * h + 1, 1);
+    end
+    for (int h = 0; h < env.num_hosts; h++) begin
+      clm_tb_ops_load load;
+      if (h == starved) continue;
+      load = add_load(h);
+      load.max_lines = 32;
+      offsets_on(h, 0, port, 1, load.pool);
+      offsets_on(h, 1, port, 1, load.pool);
+    end
+    offsets_on(starved, 0, port, 4, wide);
+    start_loads();
+    env.cycles(1000);
+
+    // four-line reads one at a time
+    for (int k = 0; k < 8; k++) begin
+      clm_tb_req req = env.host[starved].read(k % 4, wide[3*k], 3, 6, BURST_INCR);
+      longint t_end = env.now + 5000;
+      while (!req.done) begin
+        busy_sum += longint'(env.dram[port].rd.size());
+        busy_cycles++;
+        if (env.now > t_end)
+          sb.fail($sformatf("four-line read of host %0d not served in 5000 cycles", starved));
+        @(posedge env.apb.clk);
+      end
+      if (req.t_resp - req.t_acc > worst) worst = req.t_resp - req.t_acc;
+      reads.push_back(req);
+    end
+    $display(
+        "multi_line_starve: worst four-line read %0d cycles, port %0d held %0d reads at memory on average",
+        worst, port, busy_sum / busy_cycles);
+    check(busy_sum >= 48 * busy_cycles,
+          "the single-line reads did not keep the port's trackers busy");
+    check_okay(reads);
+
+    // release with four-line reads queued
+    for (int k = 0; k < 4; k++)
+      void'(env.host[starved].read(k, wide[(24+k)%wide.size()], 3, 6, BURST_INCR));
+    start_release(starved, 0, ST_OK, op);
+    wait_op(op, 20000, "release of the host with four-line reads");
+    $display("multi_line_starve: release completed %0d cycles after the command",
+             op.t_done - op.t_cmd);
+    stop_loads();
+    env.wait_idle(50000);
+    check_none_after(op, starved);
+  endtask
+endclass
+
+// reads waiting on full reorder lines while their extent is released and given away
+class clm_tb_test_fence_stalled_read extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int h = 0;
+    int other = 1;
+    int accepted = 0;
+    addr_t offsets[$];
+    line_t old[$];
+    clm_tb_req reads[$], writes[$];
+    clm_tb_op op;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(10, 30, 100);
+    window(h, 0, 'h100, 1);
+    window(other, 0, 'h200, 1);
+    env.map(h, 0, 70, 1);
+
+    // RREADY low, reads until none accepted
+    env.host[h].rready_pct = 0;
+    for (int i = 0; i < 72; i++) begin
+      addr_t dev;
+      addr_t line = addr_t'(4 * i + i % 4);
+      offsets.push_back(line * LINE_BYTES);
+      dev = device(h, 0, offsets[i]);
+      old.push_back(env.dram[model.chan_port(dev)].contents(model.chan_local(dev) >> 6));
+      reads.push_back(env.host[h].read(i % 16, env.addr_of(h, 0, offsets[i])));
+    end
+    env.cycles(1500);
+    foreach (reads[i]) accepted += (reads[i].t_acc >= 0);
+    check(accepted < reads.size(), "every read accepted with RREADY low");
+
+    // A read leaves the fence count once its line is in the reorder buffer, so the release
+    // needs no R handshake.
+    start_release(h, 0, ST_OK, op);
+    wait_op(op, 20000, "release with the host's reorder lines full");
+    $display(
+        "fence_stalled_read: %0d of %0d reads accepted with RREADY low, release completed %0d cycles after the command",
+        accepted, reads.size(), op.t_done - op.t_cmd);
+
+    // extent given away, then reads drain
+    env.map(other, 2, 70, 1);
+    foreach (offsets[i])
+      writes.push_back(env.host[other].write(i % 4, env.addr_of(other, 2, offsets[i])));
+    env.wait_host(other);
+    env.host[h].rready_pct = 100;
+    env.wait_host(h);
+    foreach (reads[i]) begin
+      check(reads[i].rdata[0] != writes[i].line_data[0], $sformatf(
+            "%s returned the new owner's data", reads[i].describe()));
+      if (reads[i].t_acc >= 0 && reads[i].t_acc + 8 < op.t_cmd) begin
+        check(reads[i].rresp[0] == RESP_OKAY && reads[i].rdata[0] == old[i], $sformatf(
+              "%s, accepted before the release, did not return the old line", reads[i].describe()));
+      end else begin
+        check_slverr_one(reads[i]);
+      end
+    end
+    check_none_after(op, h);
+  endtask
+endclass
+
+// reads taken with RREADY low, 64 tags and 64 reorder lines
+class clm_tb_test_read_capacity extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic stalled_reads(int h, int count, int lines, output int accepted);
+    clm_tb_req reads[$];
+    env.host[h].rready_pct = 0;
+    for (int i = 0; i < count; i++)
+      reads.push_back(env.host[h].read(
+                      i % 16, env.addr_of(h, 0, 64'h100 * i), lines - 1, 6, BURST_INCR));
+    env.cycles(1500);
+    accepted = 0;
+    foreach (reads[i]) accepted += (reads[i].t_acc >= 0);
+    env.host[h].rready_pct = 100;
+    env.wait_host(h);
+  endtask
+
+  task automatic body();
+    int h = 0;
+    int single, wide;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(10, 30, 100);
+    window(h, 0, 'h100, 1);
+    env.map(h, 0, 72, 1);
+    stalled_reads(h, 72, 1, single);
+    stalled_reads(h, 20, 4, wide);
+    $display(
+        "read_capacity: with RREADY low the host took %0d single-line reads and %0d four-line reads",
+        single, wide);
+    check(single == 64, $sformatf(
+          "%0d single-line reads accepted, 64 tags and 64 reorder lines expected", single));
+    check(wide == 16, $sformatf("%0d four-line reads accepted, 64 reorder lines hold 16", wide));
+  endtask
+endclass
+
+// memory-port data cycles under random reads
+class clm_tb_test_mem_util extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    longint data_start[MAX_PORTS];
+    int span = env.large_build ? 6000 : 20000;
+    real worst = 100.0;
+    env.watchdog = 400000;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(40, 40, 100);
+    for (int h = 0; h < env.num_hosts; h++) begin
+      clm_tb_ops_load load;
+      window(h, 0, 'h100 + 'h10 * h, 1);
+      for (int i = 0; i < 4; i++) env.map(h, i, 4 * h + i, 1);
+      load = add_load(h);
+      for (int i = 0; i < 4; i++) offsets_on(h, i, -1, 1, load.pool);
+    end
+    start_loads();
+    env.cycles(1500);
+    foreach (env.dram[p]) data_start[p] = env.dram[p].data_cycles;
+    env.cycles(span);
+    foreach (env.dram[p]) begin
+      real percent = 100.0 * real'(env.dram[p].data_cycles - data_start[p]) / real'(span);
+      $display("mem_util: port %0d carried data on %0.2f%% of %0d cycles", p, percent, span);
+      if (percent < worst) worst = percent;
+    end
+    $display("mem_util: lowest port %0.2f%%, target 90%%", worst);
+    stop_loads();
+    check(worst >= 90.0, $sformatf("memory port data cycles %0.2f%%, the target is 90%%", worst));
+  endtask
+endclass
+
+// shares at one memory port, one host offering four times its share
+class clm_tb_test_fairness extends clm_tb_ops_base;
+  int heavy_lines;
+
+  function new(clm_tb_env env, int heavy_lines);
+    super.new(env);
+    this.heavy_lines = heavy_lines;
+  endfunction
+
+  task automatic body();
+    int port = 0;
+    int n = env.num_hosts;
+    int span = 100000;
+    longint start[MAX_HOSTS], stop[MAX_HOSTS];
+    longint total = 0;
+    real share, worst = 0.0;
+    env.watchdog = 400000;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(30, 30, 100);
+
+    // All traffic goes to one memory port. A host port returns one line a cycle, so spread over
+    // every port no host could offer four times its share. The others offer twice their share
+    // and stay backlogged, so every weighted share is an equal part of the port's throughput.
+    for (int h = 0; h < n; h++) begin
+      clm_tb_ops_load load;
+      window(h, 0, 'h100 + 'h10 * h, 1);
+      env.map(h, 0, 2 * h, 1);
+      env.map(h, 1, 2 * h + 1, 1);
+      load = add_load(h);
+      load.lines = (h == 0) ? heavy_lines : 1;
+      load.rate = (h == 0) ? 4000 / n : 2000 / n;
+      load.max_lines = (h == 0) ? 64 : 32;
+      offsets_on(h, 0, port, load.lines, load.pool);
+      offsets_on(h, 1, port, load.lines, load.pool);
+    end
+    start_loads();
+    env.cycles(3000);
+    snapshot(start);
+    env.cycles(span);
+    snapshot(stop);
+    for (int h = 0; h < n; h++) total += stop[h] - start[h];
+    share = real'(total) / real'(n);
+    for (int h = 0; h < n; h++) begin
+      real deviation = (real'(stop[h] - start[h]) - share) / share;
+      $display(
+          "%s: host %0d offered %0d lines per 1000 cycles in %0d-line reads, delivered %0d lines, %0.2f%% off its share",
+          env.test_name, h, loads[h].rate, loads[h].lines, stop[h] - start[h], 100.0 * deviation);
+      if (deviation < 0) deviation = -deviation;
+      if (deviation > worst) worst = deviation;
+    end
+    $display(
+        "%s: port %0d delivered %0d lines in %0d cycles, share %0.1f lines, worst deviation %0.2f%%, target 5%%",
+        env.test_name, port, total, span, share, 100.0 * worst);
+    stop_loads();
+    check(worst <= 0.05, $sformatf(
+          "a host is %0.2f%% from its share, the target is 5%%", 100.0 * worst));
+  endtask
+endclass
+
+// release of 64 KiB under full load, optionally on one memory port
+class clm_tb_test_release_load extends clm_tb_ops_base;
+  bit one_port;
+
+  function new(clm_tb_env env, bit one_port);
+    super.new(env);
+    this.one_port = one_port;
+  endfunction
+
+  task automatic body();
+    int releasing = host_five();
+    int base_span = 3000;
+    longint base_start[MAX_HOSTS], base_stop[MAX_HOSTS];
+    longint release_start[MAX_HOSTS], release_stop[MAX_HOSTS];
+    longint cycles, t_start, t_stop;
+    real worst = 10.0;
+    clm_tb_op op;
+    env.watchdog = 400000;
+    env.start();
+    if (one_port) fm.set_channel(0, 8, 0);
+    foreach (env.dram[p]) env.dram[p].configure(40, 40, 100);
+    for (int h = 0; h < env.num_hosts; h++) begin
+      clm_tb_ops_load load;
+      window(h, 0, 'h100 + 'h10 * h, 1);
+      for (int i = 0; i < 4; i++) env.map(h, i, 4 * h + i, 1);
+      load = add_load(h);
+      for (int i = 0; i < 4; i++) offsets_on(h, i, -1, 1, load.pool);
+    end
+    start_loads();
+    env.cycles(2000);
+    snapshot(base_start);
+    env.cycles(base_span);
+    snapshot(base_stop);
+
+    snapshot(release_start);
+    t_start = env.now;
+    start_release(releasing, 0, ST_OK, op);
+    wait_op(op, 30000, "release under load");
+    snapshot(release_stop);
+    t_stop = env.now;
+    cycles = op.t_done - op.t_cmd;
+    for (int h = 0; h < env.num_hosts; h++) begin
+      real base_rate = real'(base_stop[h] - base_start[h]) / real'(base_span);
+      real rate = real'(release_stop[h] - release_start[h]) / real'(t_stop - t_start);
+      if (h == releasing) continue;
+      $display("%s: host %0d %0.3f lines a cycle before the release, %0.3f during it (%0.1f%%)",
+               env.test_name, h, base_rate, rate, 100.0 * rate / base_rate);
+      if (rate / base_rate < worst) worst = rate / base_rate;
+    end
+    $display(
+        "%s: %0d ports in use, release of 64 KiB completed in %0d cycles from the command (target 3000), lowest bandwidth kept %0.1f%% (target 80%%)",
+        env.test_name, 1 << model.chan_p, cycles, 100.0 * worst);
+    stop_loads();
+    env.wait_idle(50000);
+    check_none_after(op, releasing);
+    check(cycles <= 3000, $sformatf("release took %0d cycles, the target is 3000", cycles));
+    check(worst >= 0.8, $sformatf(
+          "a host kept %0.1f%% of its bandwidth, the target is 80%%", 100.0 * worst));
+  endtask
+endclass
+
+function automatic clm_tb_test clm_tb_create_ops_test(string name, clm_tb_env env);
+  case (name)
+    "release_add": begin
+      clm_tb_test_release_add t = new(env);
+      return t;
+    end
+    "release_link_drop": begin
+      clm_tb_test_release_link_drop t = new(env);
+      return t;
+    end
+    "release_stalled": begin
+      clm_tb_test_release_stalled t = new(env);
+      return t;
+    end
+    "release_capped": begin
+      clm_tb_test_release_capped t = new(env);
+      return t;
+    end
+    "share_twice": begin
+      clm_tb_test_share_twice t = new(env);
+      return t;
+    end
+    "dx_limit": begin
+      clm_tb_test_dx_limit t = new(env);
+      return t;
+    end
+    "quota_min": begin
+      clm_tb_test_quota_min t = new(env);
+      return t;
+    end
+    "zero_fail": begin
+      clm_tb_test_zero_fail t = new(env);
+      return t;
+    end
+    "hostdown_queue_full": begin
+      clm_tb_test_hostdown_queue_full t = new(env);
+      return t;
+    end
+    "multi_line_starve": begin
+      clm_tb_test_multi_line_starve t = new(env);
+      return t;
+    end
+    "fence_stalled_read": begin
+      clm_tb_test_fence_stalled_read t = new(env);
+      return t;
+    end
+    "read_capacity": begin
+      clm_tb_test_read_capacity t = new(env);
+      return t;
+    end
+    "mem_util": begin
+      clm_tb_test_mem_util t = new(env);
+      return t;
+    end
+    "fairness_64": begin
+      clm_tb_test_fairness t = new(env, 1);
+      return t;
+    end
+    "fairness_256": begin
+      clm_tb_test_fairness t = new(env, 4);
+      return t;
+    end
+    "release_load": begin
+      clm_tb_test_release_load t = new(env, 0);
+      return t;
+    end
+    "release_load_one_port": begin
+      clm_tb_test_release_load t = new(env, 1);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
