@@ -1,0 +1,178 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported the faults they could show.
+A second reading of the plan against the requirements added the cases in the
+second table. Each row gives the failing case, its severity, the fix now in the
+design (or the reason for none) and the test or run that covers it. Test names
+are those of ``dv/tests/cases/top_tests.txt`` and the unit testbenches in
+``dv/unit``.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Small build, XOR fold on, 256 B channel granule: a four-line read at
+       device 0x1C0 selects port 1 on both sides of the boundary, both pieces
+       go to one port in one cycle and one is lost, so its ID chain and epoch
+       count never drain.
+     - high
+     - A burst is split only when the two sides select different ports;
+       otherwise its lines are consecutive in port-local space and stay one
+       piece.
+     - ``channel`` (fold at a carry, both builds)
+   * - 2
+     - Port 0 held by refresh fills its trackers and host queues; every host's
+       in-order pipeline stalls on a port-0 request and ports 1 to 7 go idle.
+     - high
+     - Per-port queues are linked lists through the tag store, so linking
+       never fails; writes link when their data is complete.
+     - ``port_stall``
+   * - 3
+     - A capped host with four-line pieces at eight ports drives its bucket to
+       -32 lines and passes its quota by 3.
+     - medium
+     - The cap is charged at request entry; a piece starts only if the quota
+       and free trackers cover all its lines.
+     - ``quota_min``, ``commands`` (quota 48), quota assertions in ``clm_port_arb_tb``
+   * - 4
+     - The DRAM controller holds AWREADY but takes W: B reaches the host before
+       the controller has the address.
+     - low
+     - The write-accepted notice waits for both the AW and the W handshakes.
+     - ``w_before_aw``
+   * - 5
+     - Small build, 64 KiB release under load: 512 zero lines per port at a one
+       eighth share take 4,096 cycles, over the 3,000-cycle target.
+     - high
+     - Zero-fill also takes the releasing host's own arbitration turns. No
+       schedule meets both 3,000 cycles and 80% with one port in use, and that
+       setting is measured and listed.
+     - ``release_load``, ``release_load_one_port``
+   * - 6
+     - Host 5 loses its link mid-burst during its own release; HOST_DOWN
+       returns BUSY or queues behind the release, which waits forever for the
+       partial burst.
+     - high
+     - HOST_DOWN stops the port and drops unadmitted requests at once, even
+       with an operation pending, and completes after the operation ahead.
+     - ``release_link_drop``
+   * - 7
+     - HOST_DOWN frees host 5's unissued write to line L and wakes host 7's
+       read while an earlier write is still at the DRAM, so the read can see
+       data older than that write.
+     - high
+     - HOST_DOWN drops only unadmitted requests; admitted lines run to
+       completion and their responses are discarded.
+     - ``owner_down``
+   * - 8
+     - A write read lx 12 before the cut-off, stalled before its check, took the
+       new epoch, escaped the fence and wrote into the next owner's extent.
+     - high
+     - The epoch is taken in the cycle of the forward map read and carried with
+       the entry; the flip happens in the cycle of the cut-off write.
+     - ``release_stalled``, ``make model`` (pipeline model)
+   * - 9
+     - An unaligned narrow INCR burst of 256 bytes (32-byte beats, eight beats
+       at offset 0x20) touches five lines and was refused.
+     - medium
+     - Bursts of up to 256 bytes touch up to five lines, still at most two
+       pieces.
+     - ``bursts``
+   * - 10
+     - Weight 1 everywhere and the heavy host uses 256-byte bursts: one credit
+       admits four lines, so it gets 4/19 of each port and the others fall 6%
+       short.
+     - high
+     - Deficit round-robin charges each piece its line count and carries
+       balances.
+     - ``fairness_64``, ``fairness_256``
+   * - 11
+     - A host capped at 1 GB/s with 128 lines past the check drains its fence
+       at its cap, and the release takes about 3,800 cycles.
+     - medium
+     - The cap is gated at request entry, and the old-epoch heads of a fencing
+       host rank just behind maintenance.
+     - ``release_capped``
+   * - 12
+     - Writes were shown leaving at cycle 8, but their data pull follows the
+       grant.
+     - low
+     - Writes leave after the pull; the pipeline model uses it.
+     - ``latency`` (write latency printed)
+   * - 13
+     - An error log taken round-robin across sources is not oldest first.
+     - low
+     - The log takes the oldest held event each cycle.
+     - ``log_order``
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A read that has read the map entry but waits before its permission
+       check is not counted, so the fence passes at once, zero-fill runs, the
+       extent goes to another host, and the read then returns that host's
+       data.
+     - high
+     - Lines are counted from the cycle of the map read, with the epoch taken
+       in the same cycle, and leave the count if the check fails. The pipeline
+       after the map read never stalls.
+     - ``fence_stalled_read``, ``release_stalled``, ``make model``
+   * - 2
+     - A four-line piece waits for four free trackers together while
+       single-line pieces of other hosts take every freed tracker, so it and
+       a release of its host wait forever. A quota below five blocks a
+       five-line piece even on an idle port.
+     - high
+     - When the turn belongs to a piece that does not fit, the port grants no
+       other host until it fits. SET_QOS refuses quotas below five.
+     - ``multi_line_starve``, ``quota_min``, ``clm_port_arb_tb``
+   * - 3
+     - Sharing one extent twice with one host leaves the second mapping valid
+       after the first is released, so the host reads the next owner's data.
+     - high
+     - SHARE_EXTENT returns ALREADY when the host owns or already shares the
+       extent.
+     - ``share_twice``, ``clm_mgmt_tb``
+   * - 4
+     - At large extent sizes two dx values give the same device address, so
+       two hosts share memory and one release zero-fills the other's data.
+     - high
+     - ADD_EXTENT and SHARE_EXTENT return BAD_ARG for dx at or beyond the device
+       size divided by the extent size.
+     - ``dx_limit``, ``clm_mgmt_tb``
+   * - 5
+     - A zero-fill write answered with an error leaves old data in the extent,
+       yet the release completes and the extent can be given to another host.
+     - high
+     - A failed pass runs once more. A second failure completes the release
+       with ZERO_FAIL and keeps the extent RELEASING.
+     - ``zero_fail``, ``clm_maint_tb``
+   * - 6
+     - A host's unlinked write holds its release open, releases of other hosts
+       fill the engine queue, and the next release blocks the executor, so the
+       HOST_DOWN that would drop the write never runs.
+     - high
+     - A release that finds the engine queue full returns BUSY. HOST_DOWN uses
+       a pending bit per host and always executes.
+     - ``hostdown_queue_full``, ``clm_mgmt_tb``
