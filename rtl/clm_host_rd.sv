@@ -48,6 +48,7 @@ module clm_host_rd
   localparam int QUEUE = 2;
 
   typedef struct packed {
+    logic [TAG_W-1:0]    tag;
     logic [AXI_ID_W-1:0] id;
     logic [1:0]          resp;
     logic                last;
@@ -255,6 +256,7 @@ module clm_host_rd
         (lines_r[ret_tag] == LINES_W'(1)) && !serve_valid_r && !read_valid_r && !queue_valid_r[0] &&
         !pick_valid;
     bypass_more = bypass && (len_r[ret_tag] != '0);
+    bypass_beat.meta.tag = ret_tag;
     bypass_beat.meta.id = id[ret_tag];
     bypass_beat.meta.resp = i_ret.error ? RESP_SLVERR : RESP_OKAY;
     bypass_beat.meta.last = (len_r[ret_tag] == '0);
@@ -336,6 +338,7 @@ module clm_host_rd
   always_ff @(posedge i_clk) begin
     if (issue) begin
       read_zero_r <= serve_failed_r;
+      read_meta_r.tag <= serve_tag_r;
       read_meta_r.id <= serve_id_r;
       read_meta_r.resp <= serve_failed_r ? serve_resp_r : (line_error_r[buffer_slot] ? RESP_SLVERR : RESP_OKAY);
       read_meta_r.last <= last;
@@ -394,11 +397,13 @@ module clm_host_rd
   assign o_rlast  = out_beat.meta.last;
   assign o_ruser  = out_beat.meta.user;
 
-  // tag and slots go back once the last beat has left the buffer
+  // the id chain and the slots move on once the last beat has left the buffer
   logic                 release_from_serve;
   logic [   SLOT_W-1:0] release_slot;
   logic [  LINES_W-1:0] release_lines;
   logic [MAX_LINES-1:0] release_need;
+  logic [  2*SLOTS-1:0] release_span;
+  logic [    SLOTS-1:0] release_mask;
 
   always_comb begin
     release_from_serve = issue && last;
@@ -407,11 +412,18 @@ module clm_host_rd
     release_slot       = release_from_serve ? serve_slot_r : slot_r[ret_tag];
     release_lines      = release_from_serve ? serve_lines_r : LINES_W'(1);
     release_need       = ~({MAX_LINES{1'b1}} << release_lines);
+
+    // a run of slots may wrap past the last slot
+    release_span       = (2 * SLOTS)'(release_need) << release_slot;
+    release_mask       = release_span[SLOTS-1:0] | release_span[2*SLOTS-1:SLOTS];
   end
 
-  assign o_tag_free_valid = release_valid;
-  assign o_tag_free       = release_tag;
-  assign o_slot_free      = release_valid ? (SLOTS'(release_need) << release_slot) : '0;
+  assign o_slot_free = release_valid ? release_mask : '0;
+
+  // The tag goes back only with the last beat at the host, so that beats waiting in the
+  // output queue count against the 64 reads a port holds.
+  assign o_tag_free_valid = r_accept && out_beat.meta.last;
+  assign o_tag_free = out_beat.meta.tag;
 
 `ifndef SYNTHESIS
   a_ret_expected :

@@ -51,45 +51,101 @@ module clm_host_req
 
   localparam int PAGE_LOG = 12;
   localparam int SPAN_W = 15;
-  localparam int PAD_SLOTS = SLOTS + MAX_LINES;
+  localparam int DIRS = 2;
 
   typedef enum logic {
     TURN_READ  = 1'b0,
     TURN_WRITE = 1'b1
   } turn_e;
 
-  turn_e                 turn_r;
-  logic  [     TAGS-1:0] read_tags_free_r;
-  logic  [     TAGS-1:0] write_tags_free_r;
-  logic  [    SLOTS-1:0] read_slots_free_r;
-  logic  [    SLOTS-1:0] write_slots_free_r;
-  logic                  charge_valid_r;
-  logic  [  LINES_W-1:0] charge_lines_r;
+  // bit n: n + 1 free slots start at this position
+  typedef logic [MAX_LINES-1:0] runs_t;
 
-  // room for a request of any size
-  logic  [PAD_SLOTS-1:0] read_slots_padded;
-  logic  [PAD_SLOTS-1:0] write_slots_padded;
-  logic  [    SLOTS-1:0] read_run_full;
-  logic  [    SLOTS-1:0] write_run_full;
-  logic                  read_room;
-  logic                  write_room;
+  turn_e                           turn_r;
+  logic  [   TAGS-1:0]             read_tags_free_r;
+  logic  [   TAGS-1:0]             write_tags_free_r;
+  logic  [   DIRS-1:0][ SLOTS-1:0] slots_free_r;
+  runs_t [   DIRS-1:0][ SLOTS-1:0] runs_r;
+  logic  [   DIRS-1:0][SLOT_W-1:0] next_slot_r;
+  logic                            charge_valid_r;
+  logic  [LINES_W-1:0]             charge_lines_r;
 
-  // runs never wrap past the last slot
-  assign read_slots_padded  = PAD_SLOTS'(read_slots_free_r);
-  assign write_slots_padded = PAD_SLOTS'(write_slots_free_r);
+  // request of the channel that has the turn
+  logic                            request_valid;
+  logic  [HADDR_W-1:0]             addr;
+  logic  [        7:0]             len;
+  logic  [        2:0]             size;
+  logic  [        1:0]             burst;
 
   always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      read_run_full[j]  = &read_slots_padded[j+:MAX_LINES];
-      write_run_full[j] = &write_slots_padded[j+:MAX_LINES];
+    if (turn_r == TURN_WRITE) begin
+      request_valid = i_awvalid;
+      addr          = i_awaddr;
+      len           = i_awlen;
+      size          = i_awsize;
+      burst         = i_awburst;
+    end else begin
+      request_valid = i_arvalid;
+      addr          = i_araddr;
+      len           = i_arlen;
+      size          = i_arsize;
+      burst         = i_arburst;
     end
-    read_room  = (read_tags_free_r != '0) && (read_run_full != '0);
-    write_room = (write_tags_free_r != '0) && (write_run_full != '0);
   end
 
-  // the turn is a register, so no ready depends on a valid
-  assign o_arready = i_enable && (turn_r == TURN_READ) && read_room;
-  assign o_awready = i_enable && (turn_r == TURN_WRITE) && write_room;
+  // burst shape, same rules as the decode stage
+  logic  [         6:0] size_mask;
+  logic  [  SPAN_W-1:0] span;
+  logic                 size_ok;
+  logic                 wrap;
+  logic                 wrap_len_ok;
+  logic                 wrap_unaligned;
+  logic  [PAGE_LOG-1:0] burst_base;
+  logic                 page_cross;
+  logic                 burst_error;
+  logic  [ LINES_W-1:0] lines;
+  runs_t                lines_onehot;
+
+  always_comb begin
+    size_mask = ~(7'h7f << size);
+    span = (SPAN_W'(len) << size) | SPAN_W'(size_mask);
+    size_ok = (size <= 3'd6) && (span[SPAN_W-1:8] == '0);
+    wrap = (burst == AXI_BURST_WRAP);
+    wrap_len_ok = (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15);
+    wrap_unaligned = ((addr[6:0] & size_mask) != '0);
+    burst_base = addr[PAGE_LOG-1:0] & ~(wrap ? span[PAGE_LOG-1:0] : PAGE_LOG'(size_mask));
+    page_cross = ((((SPAN_W + 1)'(burst_base) + {1'b0, span}) >> PAGE_LOG) != '0);
+    burst_error = !size_ok || (burst == AXI_BURST_FIXED) || (burst == 2'b11) ||
+        (wrap && (!wrap_len_ok || wrap_unaligned)) || ((burst == AXI_BURST_INCR) && page_cross);
+
+    // a failed burst keeps one slot, which it never writes
+    lines = burst_error ? LINES_W'(1) :
+        LINES_W'((({3'b0, burst_base[LINE_OFF_W-1:0]} + span[8:0]) >> LINE_OFF_W) + 9'd1);
+    for (int n = 0; n < MAX_LINES; n++) begin
+      lines_onehot[n] = (lines == LINES_W'(n + 1));
+    end
+  end
+
+  // room at the next slot of the channel that has the turn
+  logic  [  TAGS-1:0] tags_free;
+  logic  [ SLOTS-1:0] slots_free;
+  runs_t [ SLOTS-1:0] runs;
+  logic  [SLOT_W-1:0] slot;
+  runs_t              runs_at_slot;
+  logic               room;
+
+  always_comb begin
+    tags_free    = (turn_r == TURN_WRITE) ? write_tags_free_r : read_tags_free_r;
+    slots_free   = slots_free_r[turn_r];
+    runs         = runs_r[turn_r];
+    slot         = next_slot_r[turn_r];
+    runs_at_slot = runs[slot];
+    room         = (tags_free != '0) && ((runs_at_slot & lines_onehot) != '0);
+  end
+
+  // the turn is a register, and ready also depends on the line count of the request
+  assign o_arready = i_enable && (turn_r == TURN_READ) && room;
+  assign o_awready = i_enable && (turn_r == TURN_WRITE) && room;
 
   logic  read_accept;
   logic  write_accept;
@@ -113,85 +169,32 @@ module clm_host_req
     end
   end
 
-  // request of the channel that has the turn
-  logic [HADDR_W-1:0] addr;
-  logic [        7:0] len;
-  logic [        2:0] size;
-  logic [        1:0] burst;
-
-  always_comb begin
-    if (turn_r == TURN_WRITE) begin
-      addr  = i_awaddr;
-      len   = i_awlen;
-      size  = i_awsize;
-      burst = i_awburst;
-    end else begin
-      addr  = i_araddr;
-      len   = i_arlen;
-      size  = i_arsize;
-      burst = i_arburst;
-    end
-  end
-
-  // burst shape, same rules as the decode stage
-  logic [         6:0] size_mask;
-  logic [  SPAN_W-1:0] span;
-  logic                size_ok;
-  logic                wrap;
-  logic                wrap_len_ok;
-  logic                wrap_unaligned;
-  logic [PAGE_LOG-1:0] burst_base;
-  logic                page_cross;
-  logic                burst_error;
-  logic [ LINES_W-1:0] lines;
-
-  always_comb begin
-    size_mask = ~(7'h7f << size);
-    span = (SPAN_W'(len) << size) | SPAN_W'(size_mask);
-    size_ok = (size <= 3'd6) && (span[SPAN_W-1:8] == '0);
-    wrap = (burst == AXI_BURST_WRAP);
-    wrap_len_ok = (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15);
-    wrap_unaligned = ((addr[6:0] & size_mask) != '0);
-    burst_base = addr[PAGE_LOG-1:0] & ~(wrap ? span[PAGE_LOG-1:0] : PAGE_LOG'(size_mask));
-    page_cross = ((((SPAN_W + 1)'(burst_base) + {1'b0, span}) >> PAGE_LOG) != '0);
-    burst_error = !size_ok || (burst == AXI_BURST_FIXED) || (burst == 2'b11) ||
-        (wrap && (!wrap_len_ok || wrap_unaligned)) || ((burst == AXI_BURST_INCR) && page_cross);
-
-    // a failed burst keeps one slot, which it never writes
-    lines = burst_error ? LINES_W'(1) :
-        LINES_W'((({3'b0, burst_base[LINE_OFF_W-1:0]} + span[8:0]) >> LINE_OFF_W) + 9'd1);
-  end
-
   // first free tag
-  logic [ TAGS-1:0] tags_free;
   logic [TAG_W-1:0] tag;
 
   always_comb begin
-    tags_free = (turn_r == TURN_WRITE) ? write_tags_free_r : read_tags_free_r;
     tag = '0;
     for (int t = TAGS - 1; t >= 0; t--) begin
       if (tags_free[t]) tag = TAG_W'(t);
     end
   end
 
-  // first run of free slots as long as the request
-  logic [PAD_SLOTS-1:0] slots_free;
-  logic [MAX_LINES-1:0] need;
-  logic [    SLOTS-1:0] run_fits;
-  logic [   SLOT_W-1:0] slot;
-  logic [    SLOTS-1:0] slot_mask;
+  // slots of the request from the next slot on, modulo the buffer size
+  logic  [SLOTS-1:0] slot_onehot;
+  runs_t [SLOTS-1:0] slot_reach;
+  logic  [SLOTS-1:0] slot_mask;
 
   always_comb begin
-    slots_free = (turn_r == TURN_WRITE) ? write_slots_padded : read_slots_padded;
-    need = ~({MAX_LINES{1'b1}} << lines);
     for (int j = 0; j < SLOTS; j++) begin
-      run_fits[j] = &(slots_free[j+:MAX_LINES] | ~need);
+      slot_onehot[j] = (slot == SLOT_W'(j));
     end
-    slot = '0;
-    for (int j = SLOTS - 1; j >= 0; j--) begin
-      if (run_fits[j]) slot = SLOT_W'(j);
+    for (int j = 0; j < SLOTS; j++) begin
+      slot_reach[j][0] = slot_onehot[j];
+      for (int n = 1; n < MAX_LINES; n++) begin
+        slot_reach[j][n] = slot_reach[j][n-1] || slot_onehot[(j+SLOTS-n)%SLOTS];
+      end
+      slot_mask[j] = ((slot_reach[j] & lines_onehot) != '0);
     end
-    slot_mask = SLOTS'(need) << slot;
   end
 
   // accepted request
@@ -207,11 +210,83 @@ module clm_host_req
   assign o_accept_size        = size;
   assign o_accept_burst       = burst;
 
+  // first run of each length at or after the next slot, wrapping past the last slot
+  logic  [    SLOTS-1:0]             ahead;
+  runs_t                             run_found;
+  logic  [MAX_LINES-1:0][SLOT_W-1:0] run_start;
+
+  function automatic logic [SLOT_W-1:0] first_set(input logic [SLOTS-1:0] vector);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int j = SLOTS - 1; j >= 0; j--) begin
+      if (vector[j]) index = SLOT_W'(j);
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      ahead[j] = (SLOT_W'(j) >= slot);
+    end
+    for (int n = 0; n < MAX_LINES; n++) begin
+      logic [SLOTS-1:0] starts;
+      logic [SLOTS-1:0] starts_ahead;
+      for (int j = 0; j < SLOTS; j++) begin
+        starts[j] = runs[j][n];
+      end
+      starts_ahead = starts & ahead;
+      run_found[n] = (starts != '0);
+      run_start[n] = (starts_ahead != '0) ? first_set(starts_ahead) : first_set(starts);
+    end
+  end
+
+  // the next slot moves past an accepted request, on to the first run that fits a waiting one,
+  // or while idle on to the first of the longest runs
+  logic [MAX_LINES-1:0][SLOT_W-1:0] slot_after;
+  logic [   SLOT_W-1:0]             slot_nxt;
+
+  always_comb begin
+    for (int n = 0; n < MAX_LINES; n++) begin
+      slot_after[n] = slot + SLOT_W'(n + 1);
+    end
+    slot_nxt = slot;
+    if (o_accept_valid) begin
+      for (int n = 0; n < MAX_LINES; n++) begin
+        if (lines_onehot[n]) slot_nxt = slot_after[n];
+      end
+    end else if (request_valid) begin
+      for (int n = 0; n < MAX_LINES; n++) begin
+        if (lines_onehot[n] && run_found[n]) slot_nxt = run_start[n];
+      end
+    end else begin
+      for (int n = 0; n < MAX_LINES; n++) begin
+        if (run_found[n]) slot_nxt = run_start[n];
+      end
+    end
+  end
+
+  // The runs lag the free mask by one cycle. This is safe at the next slot, because slots
+  // taken in the previous cycle lie just behind it, and a freed slot only shows a cycle later.
+  runs_t [DIRS-1:0][SLOTS-1:0] runs_nxt;
+
+  always_comb begin
+    for (int d = 0; d < DIRS; d++) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        runs_nxt[d][j][0] = slots_free_r[d][j];
+        for (int n = 1; n < MAX_LINES; n++) begin
+          runs_nxt[d][j][n] = runs_nxt[d][j][n-1] && slots_free_r[d][(j+n)%SLOTS];
+        end
+      end
+    end
+  end
+
   // free tags and slots
-  logic [TAGS-1:0] read_tag_taken;
-  logic [TAGS-1:0] write_tag_taken;
-  logic [TAGS-1:0] read_tag_given;
-  logic [TAGS-1:0] write_tag_given;
+  logic [ TAGS-1:0] read_tag_taken;
+  logic [ TAGS-1:0] write_tag_taken;
+  logic [ TAGS-1:0] read_tag_given;
+  logic [ TAGS-1:0] write_tag_given;
+  logic [SLOTS-1:0] read_slots_taken;
+  logic [SLOTS-1:0] write_slots_taken;
 
   always_comb begin
     read_tag_taken  = '0;
@@ -222,23 +297,28 @@ module clm_host_req
     if (write_accept) write_tag_taken[tag] = 1'b1;
     if (i_read_tag_free_valid) read_tag_given[i_read_tag_free] = 1'b1;
     if (i_write_tag_free_valid) write_tag_given[i_write_tag_free] = 1'b1;
+    read_slots_taken  = read_accept ? slot_mask : '0;
+    write_slots_taken = write_accept ? slot_mask : '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      turn_r             <= TURN_READ;
-      read_tags_free_r   <= '1;
-      write_tags_free_r  <= '1;
-      read_slots_free_r  <= '1;
-      write_slots_free_r <= '1;
-      charge_valid_r     <= 1'b0;
-      charge_lines_r     <= '0;
+      turn_r            <= TURN_READ;
+      read_tags_free_r  <= '1;
+      write_tags_free_r <= '1;
+      slots_free_r      <= '1;
+      runs_r            <= '1;
+      next_slot_r       <= '0;
+      charge_valid_r    <= 1'b0;
+      charge_lines_r    <= '0;
     end else begin
       turn_r <= turn_nxt;
       read_tags_free_r <= (read_tags_free_r & ~read_tag_taken) | read_tag_given;
       write_tags_free_r <= (write_tags_free_r & ~write_tag_taken) | write_tag_given;
-      read_slots_free_r <= (read_slots_free_r & ~(read_accept ? slot_mask : '0)) | i_read_slot_free;
-      write_slots_free_r       <= (write_slots_free_r & ~(write_accept ? slot_mask : '0)) | i_write_slot_free;
+      slots_free_r[TURN_READ] <= (slots_free_r[TURN_READ] & ~read_slots_taken) | i_read_slot_free;
+      slots_free_r[TURN_WRITE] <= (slots_free_r[TURN_WRITE] & ~write_slots_taken) | i_write_slot_free;
+      runs_r <= runs_nxt;
+      next_slot_r[turn_r] <= slot_nxt;
       charge_valid_r <= o_accept_valid;
       charge_lines_r <= lines;
     end
@@ -251,9 +331,10 @@ module clm_host_req
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_arready && o_awready));
 
-  a_slot_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept_valid |-> run_fits[slot])
-  else $error("clm_host_req: no run of free slots for an accepted request");
+  a_slots_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_accept_valid |-> ((slot_mask & ~slots_free) == '0))
+  else $error("clm_host_req: accepted request on a slot in use");
 
   a_lines_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -270,11 +351,11 @@ module clm_host_req
   else $error("clm_host_req: write tag given back twice");
 
   a_read_slot_given_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_slot_free & read_slots_free_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_slot_free & slots_free_r[TURN_READ]) == '0)
   else $error("clm_host_req: reorder slot given back twice");
 
   a_write_slot_given_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_write_slot_free & write_slots_free_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_write_slot_free & slots_free_r[TURN_WRITE]) == '0)
   else $error("clm_host_req: write buffer slot given back twice");
 `endif
 

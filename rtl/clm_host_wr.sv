@@ -353,6 +353,7 @@ module clm_host_wr
 
   // write response
   logic                b_valid_r;
+  logic [   TAG_W-1:0] b_tag_r;
   logic [AXI_ID_W-1:0] b_id_r;
   logic [         1:0] b_resp_r;
   logic [ LEVEL_W-1:0] b_user_r;
@@ -393,6 +394,7 @@ module clm_host_wr
 
   always_ff @(posedge i_clk) begin
     if (b_load) begin
+      b_tag_r  <= pick;
       b_id_r   <= id[pick];
       b_resp_r <= failed_r[pick] ? resp_r[pick] : RESP_OKAY;
       b_user_r <= level_r[pick];
@@ -405,14 +407,19 @@ module clm_host_wr
 
   // a failed write gives back its whole run, a good one gives back each line at its notice
   logic [MAX_LINES-1:0] pick_need;
+  logic [  2*SLOTS-1:0] pick_span;
+  logic [    SLOTS-1:0] pick_mask;
 
   assign pick_need = ~({MAX_LINES{1'b1}} << lines_r[pick]);
+  assign pick_span = (2 * SLOTS)'(pick_need) << slot_r[pick];
+  assign pick_mask = pick_span[SLOTS-1:0] | pick_span[2*SLOTS-1:SLOTS];
   assign release_valid = b_load;
   assign release_tag = pick;
-  assign o_tag_free_valid = b_load;
-  assign o_tag_free = pick;
-  assign o_slot_free      = wack_slots |
-      ((b_load && failed_r[pick]) ? (SLOTS'(pick_need) << slot_r[pick]) : '0);
+  assign o_slot_free = wack_slots | ((b_load && failed_r[pick]) ? pick_mask : '0);
+
+  // the tag goes back with the b handshake, so that a waiting b counts against the 64 writes
+  assign o_tag_free_valid = b_accept;
+  assign o_tag_free = b_tag_r;
 
 `ifndef SYNTHESIS
   a_bursts_room :
