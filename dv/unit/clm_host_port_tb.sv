@@ -324,7 +324,9 @@ module clm_host_port_tb;
     r.write = write;
     r.id = ($urandom % 5 == 0) ? AXI_ID_W'($urandom) : AXI_ID_W'($urandom % 6);
     choice = $urandom % 100;
+    // a beat wider than the bus is a burst error
     if (choice < 70) r.size = 3'd6;
+    else if (choice < 73) r.size = 3'd7;
     else r.size = 3'($urandom % 7);
     r.burst = ($urandom % 5 == 0) ? AXI_BURST_WRAP : AXI_BURST_INCR;
     if (r.burst == AXI_BURST_WRAP) begin
@@ -429,6 +431,7 @@ module clm_host_port_tb;
 
   // knobs the main sequence sets between clock edges, applied by the cycle process
   bit        stop_knob;
+  bit        stop_last;
   bit        restart_knob;
   bit        init_knob;
   bit        bench_running;
@@ -686,6 +689,19 @@ module clm_host_port_tb;
       end
     end
 
+    // a stop leaves only the rest of a partly admitted head queued
+    if (i_stop && stop_last) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int left;
+        left = adm_busy[p] ? int'(adm_piece[p].lines) - adm_done[p] : 0;
+        if (int'(o_queued_lines[p]) != left) begin
+          fail_check(
+              $sformatf(
+              "port %0d queued lines %0d while stopped, model %0d", p, o_queued_lines[p], left));
+        end
+      end
+    end
+
     // lookup in acceptance order
     if (o_lk_valid && i_lk_ready) begin
       if (lookup_queue.size() == 0) begin
@@ -939,6 +955,7 @@ module clm_host_port_tb;
                   lk_epoch_now);
     pull_issued_last = pull_issued;
     pull_job_last    = pull_issue_job;
+    stop_last        = i_stop;
     @(posedge i_clk);
     #1;
     cycle++;
@@ -1059,6 +1076,7 @@ module clm_host_port_tb;
     i_restart = 1'b0;
     init_knob = 0;
     stop_knob = 0;
+    stop_last = 0;
     restart_knob = 0;
     i_arvalid = 1'b0;
     i_awvalid = 1'b0;

@@ -11,6 +11,7 @@ module clm_port_arb_tb;
   localparam int RING = 1024;
   localparam int WATCHDOG = 3_000_000;
   localparam int BUCKET_FULL = 32 * 256;
+  localparam int TURN_TRIALS = 300;
 
   // generator modes
   localparam int GEN_OFF = 0;
@@ -102,6 +103,8 @@ module clm_port_arb_tb;
   bit                 hold_seen      [P];
   bit                 hold_set       [P] [   H];
   longint             longest_wait   [H] [   P];
+  bit                 record_starts;
+  int                 start_order    [P] [   $];
 
   // host queue model
   piece_t             queue_model    [H] [   P] [   $];
@@ -312,6 +315,7 @@ module clm_port_arb_tb;
       hold_seen[p] = 1'b0;
     end
     if (admitted[h][p] == 0) begin
+      if (record_starts) start_order[p].push_back(h);
       if (cycle - head_loaded[h][p] > longest_wait[h][p])
         longest_wait[h][p] = cycle - head_loaded[h][p];
       if (stop[h]) fail($sformatf("port %0d piece of stopped host %0d started", p, h));
@@ -521,6 +525,7 @@ module clm_port_arb_tb;
     stop_host = -1;
     stop_percent = 0;
     check_boost = 1'b0;
+    record_starts = 1'b0;
     latency_min = 20;
     latency_max = 20;
     for (int p = 0; p < P; p++) maint_mode[p] = 0;
@@ -584,7 +589,9 @@ module clm_port_arb_tb;
   endtask
 
   initial begin
-    void'($urandom(SEED));
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = SEED;
+    void'($urandom(seed));
     errors = 0;
     cycle = 0;
     window_cycles = 0;
@@ -855,6 +862,65 @@ module clm_port_arb_tb;
       end
       if (cap[h] == '0 && rate < 2.9) fail($sformatf("host %0d without cap was limited", h));
     end
+
+    // round-robin turns: heads that appear together at an idle port are served from the host
+    // after the one served last, however long the port stood idle
+    default_settings();
+    for (int h = 0; h < H; h++) begin
+      for (int p = 0; p < P; p++) gen_mode[h][p] = GEN_OFF;
+    end
+    record_starts = 1'b1;
+    start_scenario();
+    begin
+      int         last_served[P];
+      bit [H-1:0] chosen     [P];
+      int         expected   [$];
+      int         first;
+      for (int p = 0; p < P; p++) last_served[p] = -1;
+      for (int trial = 0; trial < TURN_TRIALS; trial++) begin
+        repeat (1 + int'($urandom_range(30, 0))) @(negedge i_clk);
+        for (int p = 0; p < P; p++) begin
+          start_order[p].delete();
+          if (last_served[p] < 0) begin
+            chosen[p] = H'(1) << $urandom_range(H - 1, 0);
+          end else begin
+            chosen[p] = H'($urandom);
+            if (chosen[p] == '0) chosen[p][$urandom_range(H-1, 0)] = 1'b1;
+          end
+          for (int h = 0; h < H; h++) begin
+            if (chosen[p][h]) queue_model[h][p].push_back(make_piece(h, p));
+          end
+        end
+        repeat (H + 40) @(negedge i_clk);
+        for (int p = 0; p < P; p++) begin
+          expected.delete();
+          first = (last_served[p] < 0) ? 0 : last_served[p] + 1;
+          for (int i = 0; i < H; i++) begin
+            if (chosen[p][(first+i)%H]) expected.push_back((first + i) % H);
+          end
+          if (start_order[p].size() != expected.size()) begin
+            fail(
+                $sformatf(
+                "turns: port %0d served %0d of %0d heads", p, start_order[p].size(), expected.size()
+                ));
+          end else begin
+            foreach (expected[i]) begin
+              if (start_order[p][i] != expected[i]) begin
+                fail($sformatf(
+                     "turns: port %0d served host %0d where host %0d had the turn",
+                     p,
+                     start_order[p][i],
+                     expected[i]
+                     ));
+                break;
+              end
+            end
+          end
+          last_served[p] = expected[$];
+        end
+      end
+    end
+    record_starts = 1'b0;
 
     if (errors != 0) $fatal(1, "clm_port_arb_tb: %0d errors", errors);
     $display("PASS clm_port_arb_tb");
