@@ -104,6 +104,17 @@ module clm_mem_port
   logic      [ADDR_FULL_W-1:0] ar_addr_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // lines outstanding at the dram
+  logic      [TRK_ENTRIES-1:0] rd_out_r;
+  logic      [TRK_ENTRIES-1:0] rd_out_nxt;
+  logic      [TRK_ENTRIES-1:0] wr_out_r;
+  logic      [TRK_ENTRIES-1:0] wr_out_nxt;
+  logic                        wr_sent_valid;
+  logic      [  TRK_IDX_W-1:0] wr_sent_idx;
+  logic      [  TRK_IDX_W-1:0] wack_idx;
+  logic                        r_take;
+  logic                        b_take;
+
   // r and b, registered at the handshake
   logic                        r_valid_r;
   logic      [  TRK_IDX_W-1:0] r_idx_r;
@@ -216,37 +227,58 @@ module clm_mem_port
       .i_wready         (i_wready),
       .o_wdata          (o_wdata),
       .o_wstrb          (o_wstrb),
+      .o_sent_valid     (wr_sent_valid),
+      .o_sent_idx       (wr_sent_idx),
       .o_wack_valid     (o_wack_valid),
-      .o_wack           (o_wack)
+      .o_wack           (o_wack),
+      .o_wack_idx       (wack_idx)
   );
 
-  assign o_awlen   = '0;
-  assign o_awsize  = AXI_SIZE_LINE;
+  assign o_awlen = '0;
+  assign o_awsize = AXI_SIZE_LINE;
   assign o_awburst = AXI_BURST_INCR;
-  assign o_wlast   = 1'b1;
+  assign o_wlast = 1'b1;
 
   // every outstanding line owns a read buffer slot and a tracker entry
-  assign o_rready  = 1'b1;
-  assign o_bready  = 1'b1;
+  assign o_rready = 1'b1;
+  assign o_bready = 1'b1;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
-      b_valid_r <= 1'b0;
-    end else begin
-      r_valid_r <= i_rvalid;
-      b_valid_r <= i_bvalid;
+  // a response is taken only for a line of its kind that is outstanding at the dram. anything
+  // else comes from a transfer issued before a reset of the block and is dropped here.
+  assign r_take = i_rvalid && rd_out_r[i_rid];
+  assign b_take = i_bvalid && wr_out_r[i_bid];
+
+  always_comb begin
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      rd_out_nxt[i] = (rd_out_r[i] && !(r_take && (i_rid == MEM_ID_W'(i)))) ||
+          (o_arvalid && i_arready && (ar_idx_r == TRK_IDX_W'(i)));
+      wr_out_nxt[i] = (wr_out_r[i] && !(b_take && (i_bid == MEM_ID_W'(i)))) ||
+          (wr_sent_valid && (wr_sent_idx == TRK_IDX_W'(i)));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rvalid) begin
+    if (!i_rst_n) begin
+      rd_out_r  <= '0;
+      wr_out_r  <= '0;
+      r_valid_r <= 1'b0;
+      b_valid_r <= 1'b0;
+    end else begin
+      rd_out_r  <= rd_out_nxt;
+      wr_out_r  <= wr_out_nxt;
+      r_valid_r <= r_take;
+      b_valid_r <= b_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_take) begin
       r_idx_r    <= i_rid;
       r_error_r  <= i_ruser || (i_rresp != RESP_OKAY);
       r_poison_r <= i_ruser;
       r_data_r   <= i_rdata;
     end
-    if (i_bvalid) begin
+    if (b_take) begin
       b_idx_r   <= i_bid;
       b_error_r <= (i_bresp != RESP_OKAY);
     end
@@ -317,6 +349,18 @@ module clm_mem_port
   assign o_log_evt    = log_evt_r;
 
 `ifndef SYNTHESIS
+  // write-accepted notices sent, per entry
+  logic [TRK_ENTRIES-1:0] check_notice_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_notice_r <= '0;
+    end else begin
+      if (i_alloc_valid) check_notice_r[alloc_idx] <= 1'b0;
+      if (o_wack_valid) check_notice_r[wack_idx] <= 1'b1;
+    end
+  end
+
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_arvalid && !i_arready |=> o_arvalid && $stable(
@@ -343,6 +387,27 @@ module clm_mem_port
   a_b_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> entry[b_idx_r].write)
   else $error("clm_mem_port: b for a read entry");
+  a_out_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_out_r & wr_out_r) == '0)
+  else $error("clm_mem_port: an id outstanding as a read and a write");
+  a_ar_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_arvalid && i_arready |-> !rd_out_r[ar_idx_r] && !wr_out_r[ar_idx_r])
+  else $error("clm_mem_port: ar on an id already outstanding");
+  a_sent_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   wr_sent_valid |-> !rd_out_r[wr_sent_idx] && !wr_out_r[wr_sent_idx])
+  else $error("clm_mem_port: write on an id already outstanding");
+  a_wack_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wack_valid |-> wr_out_r[wack_idx] && entry[wack_idx].write &&
+                   !entry[wack_idx].maint && (entry[wack_idx].host == o_wack.host) &&
+                   (entry[wack_idx].tag == o_wack.tag) && (entry[wack_idx].slot == o_wack.slot))
+  else $error("clm_mem_port: write-accepted notice for an entry not on the dram");
+  a_wack_before_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   b_valid_r && !entry[b_idx_r].maint |-> check_notice_r[b_idx_r])
+  else $error("clm_mem_port: host write freed before its write-accepted notice");
 `endif
 
 endmodule

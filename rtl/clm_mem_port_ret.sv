@@ -56,6 +56,7 @@ module clm_mem_port_ret
   logic [NUM_HOSTS-1:0] push_host;
   logic [NUM_HOSTS-1:0] pop_host;
   logic [NUM_HOSTS-1:0] last_line;
+  logic                 fill_link;
 
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -64,6 +65,9 @@ module clm_mem_port_ret
       last_line[h] = (head_r[h] == tail_r[h]);
     end
   end
+
+  // an empty list has a stale tail, which may by now sit inside another host's list
+  assign fill_link = |(push_host & ready_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -83,7 +87,7 @@ module clm_mem_port_ret
         head_r[h] <= i_fill_idx;
       end
     end
-    if (i_fill_valid) next_r[tail_r[fill_host]] <= i_fill_idx;
+    if (fill_link) next_r[tail_r[fill_host]] <= i_fill_idx;
   end
 
   assign o_ret_req = ready_r;

@@ -37,9 +37,14 @@ module clm_mem_port_wr
     output logic [  DATA_W-1:0] o_wdata,
     output logic [  STRB_W-1:0] o_wstrb,
 
+    // write on the dram, both handshakes done
+    output logic                 o_sent_valid,
+    output logic [TRK_IDX_W-1:0] o_sent_idx,
+
     // write accepted
-    output logic  o_wack_valid,
-    output wack_t o_wack
+    output logic                  o_wack_valid,
+    output wack_t                 o_wack,
+    output logic  [TRK_IDX_W-1:0] o_wack_idx
 );
 
   localparam int STAGE_DEPTH = 4;
@@ -95,6 +100,7 @@ module clm_mem_port_wr
 
   logic                       wack_valid_r;
   wack_t                      wack_r;
+  logic     [  TRK_IDX_W-1:0] wack_idx_r;
 
   // launch
   assign credit_ok = (32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r)) < STAGE_DEPTH;
@@ -201,6 +207,9 @@ module clm_mem_port_wr
   assign o_wdata   = head_elem.line.data;
   assign o_wstrb   = head_elem.line.strb;
 
+  assign o_sent_valid = head_pass;
+  assign o_sent_idx   = head_elem.cmd.idx;
+
   // write accepted notice
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -216,11 +225,13 @@ module clm_mem_port_wr
       wack_r.tag   <= head_elem.cmd.req.tag;
       wack_r.slot  <= head_elem.cmd.req.slot;
       wack_r.level <= head_elem.cmd.req.level;
+      wack_idx_r   <= head_elem.cmd.idx;
     end
   end
 
   assign o_wack_valid = wack_valid_r;
   assign o_wack       = wack_r;
+  assign o_wack_idx   = wack_idx_r;
 
 `ifndef SYNTHESIS
   a_pull_data_timing :

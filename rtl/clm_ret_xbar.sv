@@ -23,16 +23,27 @@ module clm_ret_xbar
   localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int HOST_IDX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
 
-  // port side picks
-  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_pick;
-  logic [NUM_PORTS-1:0][HOST_IDX_W-1:0] port_pick_host;
-  logic [NUM_PORTS-1:0]                 port_pick_valid;
+  // round-robin pointers as masks of the positions after the last winner
+  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_mask_r;
+  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_mask_r;
 
-  // host side accepts
-  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_req;
-  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_accept;
-  logic [NUM_HOSTS-1:0][PORT_IDX_W-1:0] host_accept_port;
-  logic [NUM_HOSTS-1:0]                 host_accept_valid;
+  // port side first choices
+  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_pick;
+
+  // host side grants
+  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_pickers;
+  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_ready;
+  logic [NUM_HOSTS-1:0]                 host_picked;
+  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_first;
+  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_spare;
+  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_grant;
+  logic [NUM_HOSTS-1:0][PORT_IDX_W-1:0] host_grant_port;
+  logic [NUM_HOSTS-1:0]                 host_matched;
+
+  // port side accepts
+  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_offer;
+  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_accept;
+  logic [NUM_PORTS-1:0][HOST_IDX_W-1:0] port_accept_host;
 
   // data select, from the grant
   logic [NUM_HOSTS-1:0]                 select_valid_r;
@@ -40,50 +51,86 @@ module clm_ret_xbar
   logic [NUM_PORTS-1:0]                 gnt_valid_r;
   logic [NUM_PORTS-1:0][    HOST_W-1:0] gnt_host_r;
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    clm_rr_arb #(
-        .N(NUM_HOSTS)
-    ) u_port_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (i_req[p]),
-        .i_update   (o_gnt_valid[p]),
-        .o_grant    (port_pick[p]),
-        .o_grant_idx(port_pick_host[p]),
-        .o_valid    (port_pick_valid[p])
-    );
+  function automatic logic [NUM_HOSTS-1:0] pick_host(input logic [NUM_HOSTS-1:0] req,
+                                                     input logic [NUM_HOSTS-1:0] mask);
+    logic [NUM_HOSTS-1:0] masked;
+    masked = req & mask;
+    return (masked != '0) ? (masked & (~masked + 1'b1)) : (req & (~req + 1'b1));
+  endfunction
+
+  function automatic logic [NUM_PORTS-1:0] pick_port(input logic [NUM_PORTS-1:0] req,
+                                                     input logic [NUM_PORTS-1:0] mask);
+    logic [NUM_PORTS-1:0] masked;
+    masked = req & mask;
+    return (masked != '0) ? (masked & (~masked + 1'b1)) : (req & (~req + 1'b1));
+  endfunction
+
+  // each port names its round-robin choice among the hosts it holds lines for
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_pick[p] = pick_host(i_req[p], port_mask_r[p]);
+    end
+  end
+
+  // A host named by some port grants one of those ports. A host no port named grants any port
+  // holding a line for it, so that a port whose choice went elsewhere can still be served.
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        host_pickers[h][p] = port_pick[p][h];
+        host_ready[h][p]   = i_req[p][h];
+      end
+      host_picked[h] = (host_pickers[h] != '0);
+      host_first[h]  = pick_port(host_pickers[h], host_mask_r[h]);
+      host_spare[h]  = pick_port(host_ready[h], host_mask_r[h]);
+      host_grant[h]  = host_picked[h] ? host_first[h] : host_spare[h];
+    end
+  end
+
+  // a port takes its own choice when granted, as that host comes first in its round-robin order
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        port_offer[p][h] = host_grant[h][p];
+      end
+      port_accept[p] = pick_host(port_offer[p], port_mask_r[p]);
+      o_gnt_valid[p] = (port_offer[p] != '0);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_accept_host[p] = '0;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (port_accept[p][h]) port_accept_host[p] = HOST_IDX_W'(h);
+      end
+      o_gnt_host[p] = HOST_W'(port_accept_host[p]);
+    end
   end
 
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
+      host_matched[h] = 1'b0;
+      host_grant_port[h] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        host_req[h][p] = port_pick[p][h];
+        host_matched[h] = host_matched[h] || port_accept[p][h];
+        if (host_grant[h][p]) host_grant_port[h] = PORT_IDX_W'(p);
       end
     end
   end
 
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    clm_rr_arb #(
-        .N(NUM_PORTS)
-    ) u_host_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (host_req[h]),
-        .i_update   (1'b1),
-        .o_grant    (host_accept[h]),
-        .o_grant_idx(host_accept_port[h]),
-        .o_valid    (host_accept_valid[h])
-    );
-  end
-
-  // grant to a port whose pick was accepted
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      o_gnt_valid[p] = 1'b0;
-      for (int h = 0; h < NUM_HOSTS; h++) begin
-        o_gnt_valid[p] = o_gnt_valid[p] || host_accept[h][p];
+  // pointers move past the winner only on an accepted grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_mask_r <= '1;
+      host_mask_r <= '1;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (o_gnt_valid[p]) port_mask_r[p] <= ~((port_accept[p] << 1) - 1'b1);
       end
-      o_gnt_host[p] = HOST_W'(port_pick_host[p]);
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (host_matched[h]) host_mask_r[h] <= ~((host_grant[h] << 1) - 1'b1);
+      end
     end
   end
 
@@ -92,13 +139,13 @@ module clm_ret_xbar
       select_valid_r <= '0;
       gnt_valid_r    <= '0;
     end else begin
-      select_valid_r <= host_accept_valid;
+      select_valid_r <= host_matched;
       gnt_valid_r    <= o_gnt_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    select_port_r <= host_accept_port;
+    select_port_r <= host_grant_port;
     gnt_host_r    <= o_gnt_host;
   end
 
@@ -112,20 +159,55 @@ module clm_ret_xbar
 
 `ifndef SYNTHESIS
   logic [NUM_PORTS-1:0] check_ret_host;
+  logic [NUM_PORTS-1:0] check_gnt_req;
+  logic [NUM_HOSTS-1:0] check_host_once;
+  logic [NUM_HOSTS-1:0] check_select;
+  logic [NUM_PORTS-1:0] check_own_choice;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       check_ret_host[p] = !gnt_valid_r[p] || (i_ret_host[p] == gnt_host_r[p]);
+      check_own_choice[p] = ((port_offer[p] & port_pick[p]) == '0) ||
+          (port_accept[p] == port_pick[p]);
+      check_gnt_req[p]  = !o_gnt_valid[p] || ((32'(o_gnt_host[p]) < NUM_HOSTS) &&
+                                              i_req[p][port_accept_host[p]]);
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      check_select[h] = !host_matched[h] || port_accept[host_grant_port[h]][h];
+      check_host_once[h] = 1'b1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int q = p + 1; q < NUM_PORTS; q++) begin
+          if (o_gnt_valid[p] && o_gnt_valid[q] && (o_gnt_host[p] == HOST_W'(h)) &&
+              (o_gnt_host[q] == HOST_W'(h))) begin
+            check_host_once[h] = 1'b0;
+          end
+        end
+      end
     end
   end
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_check
     a_host_one_port :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_accept[h]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_grant[h]));
   end
 
-  a_pick_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt_valid & ~port_pick_valid) == '0);
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    a_port_one_host :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(port_accept[p]));
+  end
+
+  a_own_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_own_choice == '1)
+  else $error("clm_ret_xbar: port granted its own choice took another host");
+  a_gnt_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_gnt_req == '1)
+  else $error("clm_ret_xbar: grant for a host the port holds no line for");
+  a_host_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_host_once == '1)
+  else $error("clm_ret_xbar: two ports granted to one host");
+  a_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_select == '1)
+  else $error("clm_ret_xbar: data select differs from the accepted grant");
   a_data_follows_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret_valid == gnt_valid_r)
   else $error("clm_ret_xbar: return data without a grant in the cycle before");

@@ -159,6 +159,7 @@ module clm_mem_port_tb;
     logic [1:0]          resp;
     bit                  poison;
     logic [DATA_W-1:0]   data;
+    bit                  stale;
   } mem_access_t;
 
   logic [DATA_W-1:0] mem_data[logic [LINE_AW-1:0]];
@@ -207,7 +208,11 @@ module clm_mem_port_tb;
   int error_pct;
   int min_latency;
   int max_latency;
+  int host0_pct;
+  int stale_pct;
   bit allocate_on;
+  bit check_quiet;
+  bit reset_req;
   logic [TRK_CNT_W-1:0] free_seen;
   logic [NUM_HOSTS-1:0][TRK_CNT_W-1:0] occ_seen;
   logic [NUM_HOSTS-1:0][1:0] busy_seen;
@@ -225,6 +230,9 @@ module clm_mem_port_tb;
   int rresp_errors;
   int bresp_errors;
   int hazard_allocs;
+  int stale_r;
+  int stale_b;
+  int stale_after_reset;
   int outstanding_reads;
   int outstanding_writes;
   longint r_beats;
@@ -273,7 +281,11 @@ module clm_mem_port_tb;
     int  slot;
     op.write = ($urandom_range(99) < write_pct);
     op.maint = op.write && ($urandom_range(99) < maint_pct);
-    op.host = $urandom_range(NUM_HOSTS - 1);
+    if (host0_pct >= 0) begin
+      op.host = ($urandom_range(99) < host0_pct) ? 0 : $urandom_range(NUM_HOSTS - 1, 1);
+    end else begin
+      op.host = $urandom_range(NUM_HOSTS - 1);
+    end
     slot = op.maint ? 0 : free_slot(op.write, op.host);
     if (slot < 0) begin
       i_alloc_valid = 1'b0;
@@ -360,6 +372,17 @@ module clm_mem_port_tb;
   function automatic int due_index(ref mem_access_t list[$]);
     int cand[$];
     foreach (list[i]) if (list[i].due <= cycle) cand.push_back(i);
+    if (cand.size() == 0) return -1;
+    return cand[$urandom_range(cand.size()-1)];
+  endfunction
+
+  // an id with no access of that kind in flight
+  function automatic int idle_id(ref mem_access_t list[$]);
+    bit busy[ENTRIES];
+    int cand[$];
+    foreach (busy[i]) busy[i] = 1'b0;
+    foreach (list[i]) busy[list[i].id] = 1'b1;
+    foreach (busy[i]) if (!busy[i]) cand.push_back(i);
     if (cand.size() == 0) return -1;
     return cand[$urandom_range(cand.size()-1)];
   endfunction
@@ -465,6 +488,7 @@ module clm_mem_port_tb;
   task automatic step();
     int r_pick;
     int b_pick;
+    int stale_id;
     bit ar_fire;
     bit aw_fire;
     bit w_fire;
@@ -479,6 +503,16 @@ module clm_mem_port_tb;
     busy_seen = o_busy;
     check_constants();
     check_notices();
+    i_rst_n = !reset_req;
+    if (check_quiet) begin
+      if (o_arvalid || o_awvalid || o_wvalid || o_pull_valid) begin
+        fail("request driven while the port holds no line");
+      end
+      if ((o_ret_req != '0) || (o_free != TRK_CNT_W'(ENTRIES)) || (o_occ != '0) || (o_busy != '0))
+      begin
+        fail("port holds a line although every response since the reset was stale");
+      end
+    end
 
     // memory responses
     r_pick = due_index(mem_reads);
@@ -502,6 +536,28 @@ module clm_mem_port_tb;
     if (b_pick >= 0) begin
       i_bid   = mem_writes[b_pick].id;
       i_bresp = mem_writes[b_pick].resp;
+    end
+
+    // responses on ids that hold no line of their kind, to be dropped
+    if ((r_pick < 0) && ($urandom_range(99) < stale_pct)) begin
+      stale_id = idle_id(mem_reads);
+      if (stale_id >= 0) begin
+        i_rvalid = 1'b1;
+        i_rid = MEM_ID_W'(stale_id);
+        i_rdata = random_data();
+        i_rresp = 2'($urandom);
+        i_ruser = 1'($urandom);
+        stale_r++;
+      end
+    end
+    if ((b_pick < 0) && ($urandom_range(99) < stale_pct)) begin
+      stale_id = idle_id(mem_writes);
+      if (stale_id >= 0) begin
+        i_bvalid = 1'b1;
+        i_bid = MEM_ID_W'(stale_id);
+        i_bresp = 2'($urandom);
+        stale_b++;
+      end
     end
 
     // channel readiness
@@ -556,11 +612,13 @@ module clm_mem_port_tb;
       mem_busy[op.line] = 1'b0;
       id_busy[acc.id] = 1'b0;
       r_cycle_seen = cycle;
-      if (!op.maint) begin
+      if (acc.stale) begin
+        stale_after_reset++;
+      end else if (!op.maint) begin
         rd_slot_op[op.host][op.slot].error = acc.poison || (acc.resp != RESP_OKAY);
         rd_slot_op[op.host][op.slot].answered = 1'b1;
       end
-      if (acc.poison || (acc.resp != RESP_OKAY)) begin
+      if (!acc.stale && (acc.poison || (acc.resp != RESP_OKAY))) begin
         log_evt_t ev;
         ev.kind = acc.poison ? EVT_POISON : EVT_MEM_ERROR;
         ev.host = HOST_W'(op.host);
@@ -578,13 +636,17 @@ module clm_mem_port_tb;
       op = acc.op;
       mem_busy[op.line] = 1'b0;
       id_busy[acc.id] = 1'b0;
-      outstanding_writes--;
-      writes_done++;
-      if (op.maint) begin
+      if (acc.stale) begin
+        stale_after_reset++;
+      end else begin
+        outstanding_writes--;
+        writes_done++;
+      end
+      if (!acc.stale && op.maint) begin
         expect_zero.push_back(acc.resp != RESP_OKAY);
         expect_zero_cycle.push_back(cycle);
       end
-      if (acc.resp != RESP_OKAY) begin
+      if (!acc.stale && (acc.resp != RESP_OKAY)) begin
         log_evt_t ev;
         ev.kind = EVT_MEM_ERROR;
         ev.host = HOST_W'(op.maint ? 0 : op.host);
@@ -606,6 +668,7 @@ module clm_mem_port_tb;
       if (!mem_data.exists(addr_line(o_araddr))) mem_data[addr_line(o_araddr)] = '0;
       acc.op = op;
       acc.id = o_arid;
+      acc.stale = 1'b0;
       acc.due = cycle + longint'($urandom_range(max_latency - min_latency)) + min_latency - 1;
       acc.poison = ($urandom_range(999) < error_pct);
       acc.resp = (!acc.poison && ($urandom_range(999) < error_pct)) ? RESP_SLVERR : RESP_OKAY;
@@ -640,6 +703,7 @@ module clm_mem_port_tb;
       if (!mem_data.exists(line)) mem_data[line] = '0;
       mem_data[line] = merge(mem_data[line], w.data, w.strb);
       acc.op = op;
+      acc.stale = 1'b0;
       acc.due = cycle + longint'($urandom_range(max_latency - min_latency)) + min_latency - 1;
       acc.poison = 1'b0;
       acc.resp = ($urandom_range(999) < error_pct) ? RESP_SLVERR : RESP_OKAY;
@@ -683,6 +747,8 @@ module clm_mem_port_tb;
     error_pct = e_pct;
     min_latency = lat_min;
     max_latency = lat_max;
+    host0_pct = -1;
+    stale_pct = 0;
     allocate_on = 1'b1;
   endtask
 
@@ -710,6 +776,58 @@ module clm_mem_port_tb;
     if (free_seen != TRK_CNT_W'(ENTRIES) || occ_seen != '0 || busy_seen != '0) begin
       fail($sformatf("counts after drain: free %0d", free_seen));
     end
+  endtask
+
+  // reset of the port alone while the memory keeps answering
+  task automatic block_reset();
+    int c;
+    allocate_on = 1'b0;
+    reset_req   = 1'b1;
+    step();
+
+    // the port now holds nothing, so whatever the memory still owes is stale
+    foreach (mem_reads[i]) mem_reads[i].stale = 1'b1;
+    foreach (mem_writes[i]) mem_writes[i].stale = 1'b1;
+    aw_queue_id.delete();
+    aw_queue_line.delete();
+    w_queue.delete();
+    line_queue.delete();
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int s = 0; s < slot_count; s++) begin
+        rd_slot_busy[h][s] = 1'b0;
+        wr_slot_busy[h][s] = 1'b0;
+      end
+    end
+    expect_wack.delete();
+    expect_wack_cycle.delete();
+    expect_zero.delete();
+    expect_zero_cycle.delete();
+    expect_log0.delete();
+    expect_log0_cycle.delete();
+    expect_log1.delete();
+    expect_log1_cycle.delete();
+    outstanding_reads  = 0;
+    outstanding_writes = 0;
+    for (int i = 0; i < 2; i++) pull_pipe_valid[i] = 1'b0;
+    ret_expected = 1'b0;
+    $display("block reset at cycle %0d with %0d reads and %0d writes at memory", cycle,
+             mem_reads.size(), mem_writes.size());
+    if (mem_reads.size() == 0 || mem_writes.size() == 0) fail("block reset found no traffic");
+
+    check_quiet = 1'b1;
+    repeat (3) step();
+    reset_req = 1'b0;
+    c = 0;
+    while ((mem_reads.size() != 0 || mem_writes.size() != 0) && c < DRAIN_CYCLES) begin
+      step();
+      c++;
+    end
+    if (mem_reads.size() != 0 || mem_writes.size() != 0) fail("stale responses never came");
+    repeat (4) step();
+    check_quiet = 1'b0;
+
+    // writes that reached memory before the reset are kept, later ones are lost
+    ref_mem = mem_data;
   endtask
 
   // one read and one write on an idle port
@@ -770,6 +888,11 @@ module clm_mem_port_tb;
     rresp_errors = 0;
     bresp_errors = 0;
     hazard_allocs = 0;
+    stale_r = 0;
+    stale_b = 0;
+    stale_after_reset = 0;
+    check_quiet = 1'b0;
+    reset_req = 1'b0;
     outstanding_reads = 0;
     outstanding_writes = 0;
     r_beats = 0;
@@ -814,12 +937,27 @@ module clm_mem_port_tb;
 
     // hazards on few lines, backpressure everywhere, responses out of order, errors
     set_phase(8, 80, 50, 20, 60, 60, 70, 20, 1, 60);
+    stale_pct = 10;
     repeat (20000) step();
     $display("hazard phase: %0d allocations, %0d behind a hazard", allocs, hazard_allocs);
 
     // wide addresses, light backpressure
     set_phase(0, 90, 40, 10, 90, 90, 90, 5, 5, 80);
+    stale_pct = 10;
     repeat (10000) step();
+
+    // one host seldom has a line waiting while the others queue several
+    set_phase(0, 90, 20, 0, 90, 90, 50, 0, 1, 30);
+    host0_pct = 3;
+    repeat (20000) step();
+
+    // reset in mid traffic, then carry on
+    set_phase(32, 90, 50, 10, 80, 80, 60, 5, 20, 60);
+    repeat (2000) step();
+    block_reset();
+    $display("after the reset: %0d stale responses dropped", stale_after_reset);
+    set_phase(32, 90, 50, 10, 80, 80, 60, 5, 1, 60);
+    repeat (5000) step();
 
     // throughput: random reads, fixed latency, no backpressure, the host side always takes a line
     set_phase(0, 100, 0, 0, 100, 100, 100, 0, FIXED_LATENCY, FIXED_LATENCY);
@@ -842,8 +980,11 @@ module clm_mem_port_tb;
              writes_done, zero_done);
     $display("w before aw %0d, aw before w %0d, poison %0d, rresp errors %0d, bresp errors %0d",
              w_before_aw, aw_before_w, poisons, rresp_errors, bresp_errors);
+    $display("stray r %0d, stray b %0d, stale after the reset %0d", stale_r, stale_b,
+             stale_after_reset);
     if (hazard_allocs == 0 || w_before_aw == 0 || aw_before_w == 0 || poisons == 0 ||
-        rresp_errors == 0 || bresp_errors == 0 || zero_done == 0) begin
+        rresp_errors == 0 || bresp_errors == 0 || zero_done == 0 || stale_r == 0 ||
+        stale_b == 0 || stale_after_reset == 0) begin
       fail("a scenario was not reached");
     end
 
