@@ -12,7 +12,7 @@ LINT_BUILDS := $(BUILDS:%=lint-%)
 ELAB_BUILDS := $(BUILDS:%=elab-%)
 SYNTH_BUILDS := $(BUILDS:%=synth-%)
 
-.PHONY: all lint test elab model mutants mutants-draw format-check synth synth-unit clean
+.PHONY: all lint test elab model formal mutants mutants-draw format-check synth synth-unit clean
 .PHONY: $(LINT_BUILDS) $(ELAB_BUILDS) $(SYNTH_BUILDS)
 
 all: lint test elab
@@ -42,6 +42,9 @@ model:
 	@command -v rumur > /dev/null || { echo "model: rumur not found (Debian package rumur)" >&2; exit 1; }
 	@test -f model/run.sh || { echo "model: model/run.sh is missing" >&2; exit 1; }
 	bash model/run.sh $(BUILD)/model
+
+formal:
+	bash formal/run.sh $(BUILD)/formal
 
 mutants:
 	python3 scripts/mutants.py run --out $(BUILD)/mutants -j $(JOBS)

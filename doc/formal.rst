@@ -1,0 +1,339 @@
+Colima-PMC formal verification
+==============================
+
+The units whose faults simulation misses most easily are proved with
+SymbiYosys: the tracker (per-line ordering, entries and counts), the host
+port's ID chains (response order), the FIFO, the return crossbar and the
+round-robin arbiter (exclusive grants, routing and progress), the extent map
+(epoch flip and lookups at the flip) and the port arbiter (tracker and quota
+limits). ``make formal`` runs every proof through ``formal/run.sh`` and fails
+on any result other than a pass, including a time-out or an undecided
+induction. The figures below were measured by ``make formal``.
+
+Property wrappers
+-----------------
+
+Each unit is proved through a wrapper ``formal/clm_<unit>_props.sv`` that
+instantiates the unchanged RTL. The wrapper holds a reference model of what the
+unit must do, built from the interface specification and the unit contract,
+never from the RTL's own state. What the unit's neighbors guarantee is
+written as assumptions (for example, the memory port completes only accesses
+that are outstanding, and a host holds a partly admitted head). Reset may be
+asserted again in any later cycle. Every proof starts in reset.
+
+Properties that range over many items are checked for one watched item chosen
+by the solver: a tracker line and one allocation on it, a host tag and its ID,
+a forward map entry and an ownership entry, a crossbar port and host. The
+watched inputs may change only while reset is asserted, so every choice is
+covered.
+
+Every property is written twice. The form for SymbiYosys is a clocked
+``assert property`` of one expression, with helper registers for anything
+that spans cycles. The concurrent form (with ``|->``, ``|=>``, ``##[1:N]`` and
+``disable iff``) is compiled by Verilator and run by a unit testbench
+``dv/unit/clm_<unit>_props_tb.sv`` with random stimulus that meets the
+assumptions. Verilator checks the assumptions there as assertions, so the
+testbench cannot drive an illegal case unnoticed.
+
+Induction needs the unit's internal state tied to the model. Lemmas do this
+through hierarchical references into the unit (for example, the tracker's
+valid, wait and predecessor fields). Lemmas are proved like every other
+property. Where a lemma compares every pair or triple of entries, it is built
+only for a window of entries in use, which the wrapper enforces by an
+assumption on the environment (the tracker allocates only into its lowest
+four entries, the host port uses only its lowest six tags). The unit itself
+keeps its shipped size in every proof, because ``TRK_ENTRIES`` and ``TAGS``
+are package constants.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Property
+     - Statement
+   * - ``clm_tracker``
+     - ``line_single``
+     - At most one access per line is at memory. An access issues (by
+       allocation or by take) only while no other access of its line is
+       issued and not completed, and at most one access of a line issues in a
+       cycle.
+   * -
+     - ``issue_in_order``
+     - A watched allocation issues only after every older access of its line
+       has completed (read data received or write response received).
+   * -
+     - ``alloc_free_entry``
+     - An allocation never takes an entry in use.
+   * -
+     - ``free_count``, ``occ_count``, ``busy``
+     - ``o_free``, ``o_occ`` and ``o_busy`` equal the counts of the entries
+       in use, by host and epoch, maintenance entries excluded.
+   * -
+     - ``payload``
+     - A watched entry keeps the request it was allocated with until it is
+       freed.
+   * -
+     - ``unblocked_offered``
+     - Once every older access of its line has completed, a watched entry that
+       has not issued is offered for issue in the same cycle.
+   * - ``clm_host_order``
+     - ``active``
+     - The active tags are exactly those allocated and not released.
+   * -
+     - ``watch_id_kept``
+     - An active tag keeps its ID.
+   * -
+     - ``head_oldest``
+     - A watched active tag heads its chain exactly when no older active tag
+       has its ID.
+   * - ``clm_fifo``
+     - ``count``, ``flags``
+     - The count, full and empty follow the pushes and pops.
+   * -
+     - ``first_out``, ``second_out``
+     - Two watched words, the second pushed after the first, reach the head
+       after exactly the words pushed before them have left, with their data.
+   * - ``clm_ret_xbar``
+     - ``host_one_port``
+     - No host is granted by two ports in one cycle. A port grants at most
+       one host by construction, because it names one host.
+   * -
+     - ``grant_requested``
+     - A port grants only a host it requests.
+   * -
+     - ``route``
+     - A host's output is valid exactly in the cycle after a grant to it, and
+       carries the granting port's line.
+   * -
+     - ``wait_bound``
+     - A request held until granted waits at most ``WAIT_BOUND`` cycles.
+   * - ``clm_rr_arb``
+     - ``grant``
+     - The grant is one-hot, requested, and present whenever a request is.
+   * -
+     - ``fair``
+     - A held request is granted before ``N - 1`` accepted grants have gone
+       to other requesters.
+   * - ``clm_extent_map``
+     - ``epoch``
+     - ``o_epoch`` of a host flips exactly at the end of a cycle with a flip
+       write to that host.
+   * -
+     - ``lookup_epoch``, ``lookup_entry``
+     - A lookup returns the epoch in force in its issue cycle and the watched
+       entry as last written, so a lookup before a flip write returns the old
+       entry and epoch and every later lookup the new ones.
+   * -
+     - ``lookup_ready``
+     - A host's lookup is refused only before initialization and in a cycle
+       in which the update port takes that host.
+   * -
+     - ``update_read``, ``own_read``
+     - Update port and ownership port reads return the watched entries as
+       last written, or invalid and free after initialization.
+   * -
+     - ``init_bound``, ``init_stays``
+     - Initialization completes within ``max(FMAP_ENTRIES, 2048)`` cycles of
+       reset (the ownership banks hold 2,048 entries each) and stays complete.
+   * - ``clm_port_arb``
+     - ``tracker_room``, ``quota``
+     - No line is admitted without a free tracker entry, and no host line
+       beyond the host's quota.
+   * -
+     - ``adm_single``, ``adm_line``, ``adm_consecutive``
+     - One line is admitted per cycle. A piece's lines are admitted in order,
+       in consecutive cycles, with the head's fields, slot plus offset and
+       line address plus offset, the last one flagged. No piece of a stopped
+       host starts.
+   * -
+     - ``zero_grant``
+     - A zero-fill grant allocates a maintenance write of the offered line.
+
+Together, ``line_single`` and ``issue_in_order`` state that accesses to a line
+reach memory in admission order, one at a time. Progress of a tracker entry
+follows from three proved steps: ``unblocked_offered`` (an entry is offered as
+soon as its line is clear), ``fair`` at ``N = 64`` (an offered entry is taken
+before 63 other takes) and ``line_single`` with ``issue_in_order`` (the
+entries ahead of it on its line go one at a time). An entry with k older
+accesses on its line is therefore issued after at most k memory completions
+plus 64 takes per access. This composition is an argument, not one proved
+property.
+
+Results
+-------
+
+Times are wall-clock seconds of one ``make formal`` run with four jobs in
+parallel. Induction depth is the k of k-induction. A bounded result covers
+every input sequence of that many cycles from reset and nothing beyond.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job and task
+     - Sizes
+     - Result
+     - Time
+   * - ``clm_tracker window``
+     - 64 entries, at most 4 in use, 4 hosts, any line address
+     - proved, induction depth 2
+     - 52 s
+   * - ``clm_tracker full``
+     - 64 entries, all usable, 4 hosts, window lemmas not built
+     - bounded, depth 8
+     - 64 s
+   * - ``clm_host_order window``
+     - 64 tags, at most 6 in use, any ID
+     - proved, induction depth 2
+     - 20 s
+   * - ``clm_host_order full``
+     - 64 tags, all usable, chain lemma not built
+     - bounded, depth 7
+     - 121 s
+   * - ``clm_fifo depth1``, ``depth3``, ``depth4``, ``depth64``
+     - 8-bit words, depth 1, 3, 4 and 64
+     - proved, induction depth 4
+     - 1 to 5 s
+   * - ``clm_ret_xbar small``
+     - 4 hosts, 2 ports, ``WAIT_BOUND`` 6
+     - proved, induction depth 14
+     - 67 s
+   * - ``clm_ret_xbar large``
+     - 16 hosts, 8 ports, ``wait_bound`` not checked
+     - proved, induction depth 3
+     - 213 s
+   * - ``clm_rr_arb n4``, ``n16``, ``n64``
+     - 4, 16 and 64 requesters
+     - proved, induction depth 2
+     - 1 to 3 s
+   * - ``clm_extent_map tiny``
+     - 2 hosts, 4 forward map and 4 ownership entries
+     - proved, induction depth 3
+     - 2 s
+   * - ``clm_extent_map small``, ``large``
+     - the small and large builds
+     - proved, induction depth 3
+     - 4 s and 7 s
+   * - ``clm_port_arb small``
+     - 4 hosts
+     - proved, induction depth 2
+     - 48 s
+   * - ``clm_port_arb large``
+     - 16 hosts
+     - bounded, depth 6
+     - 80 s
+
+The whole run took 268 s of wall-clock time. The return crossbar's bound of 6
+cycles is tight at 4 hosts and 2 ports, because a bounded run with
+``WAIT_BOUND`` 5 finds a request that waits 6 cycles.
+
+Simulation of the concurrent forms
+----------------------------------
+
+``make test`` runs one testbench per wrapper. Each runs tens of thousands of
+cycles with resets in mid-traffic, checks every concurrent property and
+assumption of its wrapper and the unit's own assertions, and fails when its
+stimulus did not reach the cases it counts (marked words popped, watched tags
+waiting behind older ones, grants, epoch flips, hazards and full trackers).
+The tracker and host-order testbenches use windows of 16 entries and 16 tags,
+so that the lemmas are checked in simulation as well.
+
+Planted faults
+--------------
+
+Each property was shown to fail. For every property, a one-line fault was
+applied to a copy of the RTL, never to the product, and the proof was run with
+only that property kept. Every fault below made the proof fail. Each also
+made the concurrent form fail in its testbench at seed 1, except the fault for
+``unblocked_offered``: it stalls the tracker before a marked entry reaches the
+case at seed 1, and the concurrent form fails at seeds 3, 5 and 6.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Deliberate fault
+   * - ``line_single``
+     - a predecessor that has only issued counts as completed
+   * - ``issue_in_order``
+     - any read completion wakes every waiting entry
+   * - ``alloc_free_entry``
+     - an entry that holds a completed read counts as free
+   * - ``free_count``
+     - a read free in the cycle of a write completion is not counted
+   * - ``occ_count``
+     - a maintenance entry's free is counted against a host
+   * - ``busy``
+     - busy follows the count one cycle late
+   * - ``payload``
+     - an allocation that does not issue at once keeps the old payload
+   * - ``unblocked_offered``
+     - a write completion does not wake its successor
+   * - ``active``
+     - a released tag stays active
+   * - ``watch_id_kept``
+     - a tag that joins a chain stores a different ID
+   * - ``head_oldest``
+     - a tail released in the allocation cycle still links the new tag
+   * - ``count``, ``flags``
+     - the count misses a pop with a push, full one word early
+   * - ``first_out``, ``second_out``
+     - a pushed word is stored with bits flipped
+   * - ``host_one_port``
+     - a port accepts every host that requests it
+   * - ``grant_requested``
+     - the granted host index is off by one
+   * - ``route``
+     - the return select always takes port 0
+   * - ``wait_bound``
+     - a port's pointer never moves
+   * - ``grant``, ``fair``
+     - the wrap-around pick grants every requester, the pointer stays at
+       requester 0
+   * - ``epoch``
+     - a flip sets the epoch and never clears it
+   * - ``lookup_epoch``, ``lookup_entry``
+     - the lookup epoch is always 0, the lookup reads the next entry
+   * - ``lookup_ready``
+     - lookups are not refused while the update port takes their host
+   * - ``update_read``, ``own_read``
+     - an update read returns host 0's word, ownership writes are dropped
+   * - ``init_bound``, ``init_stays``
+     - initialization waits for an update, done drops while every host looks
+       up
+   * - ``tracker_room``, ``quota``
+     - a piece may start with one entry or one quota line short
+   * - ``adm_single``
+     - the share bucket may grant zero-fill in the middle of a piece
+   * - ``adm_line``
+     - later lines of a write piece skip one line address
+   * - ``adm_consecutive``
+     - a stop ends a partly admitted piece
+   * - ``zero_grant``
+     - the zero-fill line address is changed by the load level
+
+Every lemma was also shown to fail under a fault of the state it constrains.
+
+Limits
+------
+
+* The tracker is proved by induction with at most four entries in use, and to
+  depth 8 with all 64 usable. The host-order chains are proved by induction
+  with at most six tags in use, and to depth 7 with all 64. Larger windows did
+  not finish within ten minutes. A parameter for the number of entries of
+  ``clm_tracker`` and the number of tags of ``clm_host_order`` would allow
+  induction at a small size with every entry usable.
+* ``wait_bound`` is proved at 4 hosts and 2 ports only. No bound is proved
+  for the large build's crossbar.
+* The port arbiter is proved by induction at 4 hosts and to depth 6 at 16
+  hosts, where induction did not finish within ten minutes.
+* ``fair`` counts grants, not cycles. The tracker progress bound is composed
+  as described above, not proved as one property.
+* Quotas are held constant in the port arbiter proof, so a quota lowered by
+  SET_QOS while a host holds more entries than the new quota is not covered.
+* The extent map's proof covers the map alone. That management issues no
+  update before initialization and keeps updates in range is assumed.
+* Deficit round-robin weights, token buckets, the fence boost order and the
+  load level are not proved. They are covered by simulation.
