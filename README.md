@@ -80,7 +80,7 @@ header for software is [sw/clm_pmc_regs.h](sw/clm_pmc_regs.h).
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 | Target | What it does |
@@ -88,11 +88,12 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit testbenches and top-level tests listed in `dv/tests/cases` |
 | `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs listed in [doc/formal.rst](doc/formal.rst) |
 | `make mutants` | runs the deliberate test bugs of the enabled units against their tests |
 | `make model` | Murphi protocol models (needs the Debian package rumur; outside CI) |
 | `make synth` | synthesis and timing on ASAP7 (outside CI) |
 
-The tools are Verilator 5.052, slang, Yosys with read_slang and Verible.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with bitwuzla, and Verible.
 
 ## Results
 
@@ -123,7 +124,8 @@ in [doc/models.rst](doc/models.rst).
 |---|---|
 | `release_load_one_port` fails (3,163 cycles against 3,000) | With one memory port in use in the small build, 512 zero lines share one port with the other hosts' traffic, and no schedule meets both 3,000 cycles and 80% bandwidth for the others. Listed since the design review. |
 | Timing at 320 MHz on ASAP7 is not closed | `make synth` is set up but the full design of neither build has been synthesized and timed to the end; unit runs of the tracker, return crossbar, port arbiter, maintenance engine and token bucket met the clock after synthesis. |
-| Coverage (90% of lines and branches) and formal proofs are not part of CI | No coverage run has been made. Property wrappers and SymbiYosys jobs for the tracker, ID order, FIFO, return crossbar, extent map and port arbiter exist outside the committed tree only. |
+| Coverage (90% of lines and branches) is not measured | No coverage run has been made, so `make coverage` does not exist. |
+| Formal proofs at full size | The tracker and the ID order are proved by induction only with a window of entries in use, and at full use bounded (depths 8 and 7); the 16-host port arbiter is bounded at depth 6. See [doc/formal.rst](doc/formal.rst). |
 | CI time is over its ten-minute aim | The large build's testbench alone compiles for several minutes and the mutant runs rebuild a unit testbench each. |
 | A block reset relies on the DRAM controllers answering within initialization | A response to a transfer issued before the reset is dropped only while its ID holds no new line; initialization keeps the memory ports idle for 2,048 cycles, so a controller that can answer later must be reset with the block. |
 | Load level in RUSER and BUSER | Checked exactly only in the `commands` test; elsewhere only the level of answers without memory access is checked. |
