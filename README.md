@@ -101,13 +101,13 @@ Figures from `make test` (top-level tests, seed 1), both builds.
 
 | Target | Requirement | Large build | Small build | Test |
 |---|---|---|---|---|
-| Memory-port data cycles, random 64-byte reads, fixed 40-cycle latency | at least 90% on every port | 91.95% (lowest port) | 98.06% (lowest port) | `mem_util` |
+| Memory-port data cycles, random 64-byte reads, fixed 40-cycle latency | at least 90% on every port | 94.28% (lowest port) | 98.45% (lowest port) | `mem_util` |
 | Fairness, one host at four times its share, 64-byte reads, 100,000 cycles | every host within 5% | 0.01% | 0.00% | `fairness_64` |
 | Fairness, the heavy host in 256-byte bursts | every host within 5% | 0.03% | 0.01% | `fairness_256` |
 | Unloaded read, host port to memory port | at most 8 cycles | 8 | 8 | `latency` |
 | Unloaded read, memory port to host port | at most 4 cycles | 4 | 4 | `latency` |
 | Unloaded write, host AW to memory AW, and memory to B | none stated | 10 and 3 | 10 and 3 | `latency` |
-| 64 KiB release under full load, every port in use | within 3,000 cycles, others keep 80% | 1,013 cycles, 80.9% | 1,677 cycles, 84.7% | `release_load` |
+| 64 KiB release under full load, every port in use | within 3,000 cycles, others keep 80% | 967 cycles, 80.3% | 1,688 cycles, 84.8% | `release_load` |
 | 64 KiB release under full load, one memory port in use | within 3,000 cycles, others keep 80% | not run | 3,163 cycles, 86.4% (missed) | `release_load_one_port` |
 
 Unit testbenches, their independent models and what they sweep are listed in
@@ -127,6 +127,7 @@ in [doc/models.rst](doc/models.rst).
 | Coverage (90% of lines and branches) is not measured | No coverage run has been made, so `make coverage` does not exist. |
 | Formal proofs at full size | The tracker and the ID order are proved by induction only with a window of entries in use, and at full use bounded (depths 8 and 7); the 16-host port arbiter is bounded at depth 6. See [doc/formal.rst](doc/formal.rst). |
 | CI time is over its ten-minute aim | The large build's testbench alone compiles for several minutes and the mutant runs rebuild a unit testbench each. |
+| `reset` fails in the large build | The block is reset alone while a write at a memory port has its AW accepted and its W not yet sent. The DRAM model then pairs the next W after the reset with that old AW, so a later write is reported accepted before its own data reached memory. AXI gives no way to abandon an accepted AW, so the specification has to require the DRAM controllers to be reset with the block or the memory port to finish a started write first; neither is settled. The small build and `reset_queued` pass. |
 | A block reset relies on the DRAM controllers answering within initialization | A response to a transfer issued before the reset is dropped only while its ID holds no new line; initialization keeps the memory ports idle for 2,048 cycles, so a controller that can answer later must be reset with the block. |
 | Load level in RUSER and BUSER | Checked exactly only in the `commands` test; elsewhere only the level of answers without memory access is checked. |
 | Mutant rows of the extent map, channel map, maintenance engine, return crossbar and pull network | None was drawn for them in the table of 30; their unit testbenches run in `make test`. |
