@@ -156,7 +156,6 @@ class clm_tb_dram;
     if (!rst_n) begin
       if (rst_seen && (vif.arvalid || vif.awvalid || vif.wvalid))
         sb.fail($sformatf("port %0d: VALID driven in reset", port));
-      if (!rst_seen) block_reset();
     end
 
     if (!rst_n) begin
@@ -273,6 +272,8 @@ class clm_tb_dram;
       b_sel = -1;
     end
 
+    // half-sent writes are dropped after the handshakes of the first reset edge are taken
+    if (!rst_n && !rst_seen) block_reset();
     rst_seen = !rst_n;
 
     if (data_cycle) begin

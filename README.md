@@ -127,7 +127,6 @@ in [doc/models.rst](doc/models.rst).
 | Coverage (90% of lines and branches) is not measured | No coverage run has been made, so `make coverage` does not exist. |
 | Formal proofs at full size | The tracker and the ID order are proved by induction only with a window of entries in use, and at full use bounded (depths 8 and 7); the 16-host port arbiter is bounded at depth 6. See [doc/formal.rst](doc/formal.rst). |
 | CI time is over its ten-minute aim | The large build's testbench alone compiles for several minutes and the mutant runs rebuild a unit testbench each. |
-| `reset` fails in the large build | After a reset of the block alone in mid-traffic, seed 1, a host receives B OKAY for a write accepted 2,000 cycles after the reset before the testbench sees that write's line accepted at any memory port. The cause has not been found, so it is open whether the design or the testbench is at fault. The small build and `reset_queued` pass. |
-| A block reset relies on the DRAM controllers answering within initialization | A response to a transfer issued before the reset is dropped only while its ID holds no new line; initialization keeps the memory ports idle for 2,048 cycles, so a controller that can answer later must be reset with the block. |
+| A block reset relies on the DRAM controllers | A response to a transfer issued before the reset is dropped only while its ID holds no new line; initialization keeps the memory ports idle for 2,048 cycles, so a controller that can answer later must be reset with the block. An AW or W taken on the first edge of the reset stays with the controller, and the specification does not yet say what the controller does with such a half-sent write. |
 | Load level in RUSER and BUSER | Checked exactly only in the `commands` test; elsewhere only the level of answers without memory access is checked. |
 | Mutant rows of the extent map, channel map, maintenance engine, return crossbar and pull network | None was drawn for them in the table of 30; their unit testbenches run in `make test`. |
