@@ -10,10 +10,9 @@ export PARAMS_large PARAMS_small
 
 LINT_BUILDS := $(BUILDS:%=lint-%)
 ELAB_BUILDS := $(BUILDS:%=elab-%)
-SYNTH_BUILDS := $(BUILDS:%=synth-%)
 
-.PHONY: all lint test elab model formal mutants mutants-draw format-check synth synth-unit clean
-.PHONY: $(LINT_BUILDS) $(ELAB_BUILDS) $(SYNTH_BUILDS)
+.PHONY: all lint test elab model formal mutants mutants-draw format-check clean
+.PHONY: $(LINT_BUILDS) $(ELAB_BUILDS)
 
 all: lint test elab
 
@@ -59,22 +58,6 @@ format-check:
 	    { echo "$${msg:-$$f: verible failed}"; status=1; }; \
 	done; \
 	exit $$status
-
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
-
-synth: $(SYNTH_BUILDS)
-
-$(SYNTH_BUILDS): synth-%:
-	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
-	$(ORFS) WORK_HOME=$(abspath $(BUILD))/syn/$* SYNTH_PARAMS='$(subst =, ,$(PARAMS_$*:-G%=%))' synth
-	$(ORFS) WORK_HOME=$(abspath $(BUILD))/syn/$* run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl
-
-# one unit at its default parameters, for example make synth-unit UNIT=clm_tracker
-synth-unit:
-	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
-	@test -n "$(UNIT)" || { echo "synth-unit: name the module with UNIT=" >&2; exit 1; }
-	$(ORFS) WORK_HOME=$(abspath $(BUILD))/syn/$(UNIT) SYNTH_TOP=$(UNIT) synth
-	$(ORFS) WORK_HOME=$(abspath $(BUILD))/syn/$(UNIT) SYNTH_TOP=$(UNIT) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl
 
 clean:
 	rm -rf $(BUILD)

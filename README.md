@@ -72,7 +72,6 @@ header for software is [sw/clm_pmc_regs.h](sw/clm_pmc_regs.h).
 | `dv/tests/cases/` | test lists and the table of deliberate test bugs |
 | `doc/` | specification, design review, test plan, protocol models |
 | `model/` | Murphi protocol models |
-| `syn/` | synthesis and timing scripts for ASAP7 |
 | `sw/` | register header |
 
 ## Running
@@ -91,7 +90,6 @@ make lint test elab formal mutants
 | `make formal` | SymbiYosys proofs listed in [doc/formal.rst](doc/formal.rst) |
 | `make mutants` | runs the deliberate test bugs of the enabled units against their tests |
 | `make model` | Murphi protocol models (needs the Debian package rumur; outside CI) |
-| `make synth` | synthesis and timing on ASAP7 (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with bitwuzla, and Verible.
 
@@ -123,7 +121,7 @@ in [doc/models.rst](doc/models.rst).
 | Item | Reason |
 |---|---|
 | `release_load_one_port` fails (3,163 cycles against 3,000) | With one memory port in use in the small build, 512 zero lines share one port with the other hosts' traffic, and no schedule meets both 3,000 cycles and 80% bandwidth for the others. Listed since the design review. |
-| Timing at 320 MHz on ASAP7 is not closed | `make synth` is set up but the full design of neither build has been synthesized and timed to the end; unit runs of the tracker, return crossbar, port arbiter, maintenance engine and token bucket met the clock after synthesis. |
+| Synthesis and timing at 320 MHz on ASAP7 are not done | Neither build has been synthesized and timed, and the repository has no synthesis flow yet. Trial runs of the tracker, return crossbar, port arbiter, maintenance engine and token bucket alone, synthesized but not placed, met 3,125 ps at the slow corner. |
 | Coverage (90% of lines and branches) is not measured | No coverage run has been made, so `make coverage` does not exist. |
 | Formal proofs at full size | The tracker and the ID order are proved by induction only with a window of entries in use, and at full use bounded (depths 8 and 7); the 16-host port arbiter is bounded at depth 6. See [doc/formal.rst](doc/formal.rst). |
 | CI time is over its ten-minute aim | The large build's testbench alone compiles for several minutes and the mutant runs rebuild a unit testbench each. |
