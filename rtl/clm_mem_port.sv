@@ -243,8 +243,8 @@ module clm_mem_port
   assign o_rready = 1'b1;
   assign o_bready = 1'b1;
 
-  // a response is taken only for a line of its kind that is outstanding at the dram. anything
-  // else comes from a transfer issued before a reset of the block and is dropped here.
+  // a response is taken only for a line of its kind outstanding at the dram, since any other
+  // comes from a transfer issued before a reset of the block
   assign r_take = i_rvalid && rd_out_r[i_rid];
   assign b_take = i_bvalid && wr_out_r[i_bid];
 

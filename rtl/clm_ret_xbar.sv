@@ -72,8 +72,8 @@ module clm_ret_xbar
     end
   end
 
-  // A host named by some port grants one of those ports. A host no port named grants any port
-  // holding a line for it, so that a port whose choice went elsewhere can still be served.
+  // a host named by some port grants one of those ports, and a host no port named grants any port
+  // holding a line for it, so that a port whose choice went elsewhere can still be served
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
