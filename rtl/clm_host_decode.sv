@@ -9,7 +9,7 @@ module clm_host_decode
     input  logic i_stall,
     output logic o_ready,
 
-    // request accepted in cycle 0
+    // request allocated in cycle 1
     input logic               i_valid,
     input logic               i_write,
     input logic [  TAG_W-1:0] i_tag,
@@ -50,34 +50,6 @@ module clm_host_decode
   assign advance = !i_stall;
   assign o_ready = advance;
 
-  // request register
-  logic               stage1_valid_r;
-  logic               stage1_write_r;
-  logic [  TAG_W-1:0] stage1_tag_r;
-  logic [HADDR_W-1:0] stage1_addr_r;
-  logic [        7:0] stage1_len_r;
-  logic [        2:0] stage1_size_r;
-  logic [        1:0] stage1_burst_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      stage1_valid_r <= 1'b0;
-    end else if (advance) begin
-      stage1_valid_r <= i_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (advance && i_valid) begin
-      stage1_write_r <= i_write;
-      stage1_tag_r   <= i_tag;
-      stage1_addr_r  <= i_addr;
-      stage1_len_r   <= i_len;
-      stage1_size_r  <= i_size;
-      stage1_burst_r <= i_burst;
-    end
-  end
-
   // stage 1: burst shape
   logic [              6:0] size_mask;
   logic [       SPAN_W-1:0] span;
@@ -94,16 +66,15 @@ module clm_host_decode
   logic [GRAN_SETTINGS-1:0] gran_cross;
 
   always_comb begin
-    size_mask = ~(7'h7f << stage1_size_r);
-    span = (SPAN_W'(stage1_len_r) << stage1_size_r) | SPAN_W'(size_mask);
-    size_ok = (stage1_size_r <= 3'd6) && (span[SPAN_W-1:8] == '0);
+    size_mask = ~(7'h7f << i_size);
+    span = (SPAN_W'(i_len) << i_size) | SPAN_W'(size_mask);
+    size_ok = (i_size <= 3'd6) && (span[SPAN_W-1:8] == '0);
 
     // a wrap burst covers its aligned container
-    wrap = (stage1_burst_r == AXI_BURST_WRAP);
-    wrap_len_ok = (stage1_len_r == 8'd1) || (stage1_len_r == 8'd3) || (stage1_len_r == 8'd7) ||
-        (stage1_len_r == 8'd15);
-    wrap_unaligned = ((stage1_addr_r[6:0] & size_mask) != '0);
-    burst_base = stage1_addr_r[LOW_W-1:0] & ~(wrap ? span : SPAN_W'(size_mask));
+    wrap = (i_burst == AXI_BURST_WRAP);
+    wrap_len_ok = (i_len == 8'd1) || (i_len == 8'd3) || (i_len == 8'd7) || (i_len == 8'd15);
+    wrap_unaligned = ((i_addr[6:0] & size_mask) != '0);
+    burst_base = i_addr[LOW_W-1:0] & ~(wrap ? span : SPAN_W'(size_mask));
     first_line_low = {burst_base[LOW_W-1:LINE_OFF_W], LINE_OFF_W'(0)};
     burst_end = burst_base + span;
     page_cross = ((((SPAN_W + 1)'(burst_base[PAGE_LOG-1:0]) + {1'b0, span}) >> PAGE_LOG) != '0);
@@ -113,9 +84,9 @@ module clm_host_decode
         LINES_W'((({3'b0, burst_base[LINE_OFF_W-1:0]} + span[8:0]) >> LINE_OFF_W) + 9'd1) :
         LINES_W'(1);
 
-    burst_error = !size_ok || (stage1_burst_r == AXI_BURST_FIXED) || (stage1_burst_r == 2'b11) ||
+    burst_error = !size_ok || (i_burst == AXI_BURST_FIXED) || (i_burst == 2'b11) ||
         (wrap && (!wrap_len_ok || wrap_unaligned)) ||
-        ((stage1_burst_r == AXI_BURST_INCR) && page_cross);
+        ((i_burst == AXI_BURST_INCR) && page_cross);
 
     // first line start against last byte, for every granule setting
     for (int i = 0; i < GRAN_SETTINGS; i++) begin
@@ -134,7 +105,7 @@ module clm_host_decode
   win_cfg_t                               sel_window;
   logic     [LINE_ADDR_W-1:0]             line_offset;
 
-  assign addr_unit = stage1_addr_r[HADDR_W-1:UNIT_SHIFT];
+  assign addr_unit = i_addr[HADDR_W-1:UNIT_SHIFT];
 
   always_comb begin
     for (int w = 0; w < WINDOWS; w++) begin
@@ -160,9 +131,7 @@ module clm_host_decode
       sel_window = sel_window | (i_win[w] & {$bits(win_cfg_t) {window_sel[w]}});
     end
 
-    line_offset = {
-      sel_unit_offset, stage1_addr_r[UNIT_SHIFT-1:LOW_W], burst_base[LOW_W-1:LINE_OFF_W]
-    };
+    line_offset = {sel_unit_offset, i_addr[UNIT_SHIFT-1:LOW_W], burst_base[LOW_W-1:LINE_OFF_W]};
   end
 
   // stage 2 operands
@@ -184,14 +153,14 @@ module clm_host_decode
     if (!i_rst_n || i_flush) begin
       stage2_valid_r <= 1'b0;
     end else if (advance) begin
-      stage2_valid_r <= stage1_valid_r;
+      stage2_valid_r <= i_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance && stage1_valid_r) begin
-      stage2_write_r       <= stage1_write_r;
-      stage2_tag_r         <= stage1_tag_r;
+    if (advance && i_valid) begin
+      stage2_write_r       <= i_write;
+      stage2_tag_r         <= i_tag;
       stage2_lines_r       <= lines;
       stage2_burst_error_r <= burst_error;
       stage2_window_miss_r <= !window_found;

@@ -118,7 +118,7 @@ module clm_host_port
 
   assign unused_lock = i_awlock || i_arlock;
 
-  // cycle 0: accept
+  // cycles 0 and 1: input registers and allocation
   logic                accept_valid;
   logic                accept_write;
   logic [   TAG_W-1:0] accept_tag;
@@ -155,7 +155,10 @@ module clm_host_port
       .i_arlen               (i_arlen),
       .i_arsize              (i_arsize),
       .i_arburst             (i_arburst),
-      .i_enable              (i_init_done && !i_stop && !i_bucket_neg && decode_ready),
+      .i_init_done           (i_init_done),
+      .i_stop                (i_stop),
+      .i_bucket_neg          (i_bucket_neg),
+      .i_decode_ready        (decode_ready),
       .o_accept_valid        (accept_valid),
       .o_accept_write        (accept_write),
       .o_accept_tag          (accept_tag),

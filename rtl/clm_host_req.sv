@@ -20,10 +20,12 @@ module clm_host_req
     input  logic [         2:0] i_arsize,
     input  logic [         1:0] i_arburst,
 
-    // init done, not stopped, bucket not negative, decode not stalled
-    input logic i_enable,
+    input logic i_init_done,
+    input logic i_stop,
+    input logic i_bucket_neg,
+    input logic i_decode_ready,
 
-    // accepted request, cycle 0
+    // allocated request, cycle 1
     output logic                o_accept_valid,
     output logic                o_accept_write,
     output logic [   TAG_W-1:0] o_accept_tag,
@@ -36,7 +38,7 @@ module clm_host_req
     output logic [         2:0] o_accept_size,
     output logic [         1:0] o_accept_burst,
 
-    // token bucket, one cycle after the handshake
+    // token bucket, one cycle after the allocation
     output logic               o_charge_valid,
     output logic [LINES_W-1:0] o_charge_lines,
 
@@ -61,37 +63,114 @@ module clm_host_req
   // bit n: n + 1 free slots start at this position
   typedef logic [MAX_LINES-1:0] runs_t;
 
-  turn_e                           turn_r;
-  logic  [   TAGS-1:0]             read_tags_free_r;
-  logic  [   TAGS-1:0]             write_tags_free_r;
-  logic  [   DIRS-1:0][ SLOTS-1:0] slots_free_r;
-  runs_t [   DIRS-1:0][ SLOTS-1:0] runs_r;
-  logic  [   DIRS-1:0][SLOT_W-1:0] next_slot_r;
-  logic                            charge_valid_r;
-  logic  [LINES_W-1:0]             charge_lines_r;
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [HADDR_W-1:0]  addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+  } request_t;
 
-  // request of the channel that has the turn
-  logic                            request_valid;
-  logic  [HADDR_W-1:0]             addr;
-  logic  [        7:0]             len;
-  logic  [        2:0]             size;
-  logic  [        1:0]             burst;
+  localparam int REQUEST_W = $bits(request_t);
+
+  turn_e                              turn_r;
+  logic     [   TAGS-1:0]             read_tags_free_r;
+  logic     [   TAGS-1:0]             write_tags_free_r;
+  logic     [   DIRS-1:0][ SLOTS-1:0] slots_free_r;
+  runs_t    [   DIRS-1:0][ SLOTS-1:0] runs_r;
+  logic     [   DIRS-1:0][SLOT_W-1:0] next_slot_r;
+  logic                               charge_valid_r;
+  logic     [LINES_W-1:0]             charge_lines_r;
+
+  // input registers
+  // Ready is the state of the skid register, gated by initialization, the stop and the token
+  // bucket, so no AR or AW payload reaches a ready output. A stop drops the waiting requests.
+  logic                               open;
+  logic                               input_rst_n;
+  logic                               read_in_ready;
+  logic                               write_in_ready;
+  request_t                           read_in;
+  request_t                           write_in;
+  logic                               read_head_valid;
+  logic                               write_head_valid;
+  request_t                           read_head;
+  request_t                           write_head;
+  logic                               read_pop;
+  logic                               write_pop;
+
+  assign open = i_init_done && !i_stop && !i_bucket_neg;
+  assign input_rst_n = i_rst_n && !i_stop;
+  assign o_arready = read_in_ready && open;
+  assign o_awready = write_in_ready && open;
+
+  assign read_in = '{
+          id: i_arid,
+          addr: i_araddr,
+          len: i_arlen,
+          size: i_arsize,
+          burst: i_arburst
+      };
+
+  assign write_in = '{
+          id: i_awid,
+          addr: i_awaddr,
+          len: i_awlen,
+          size: i_awsize,
+          burst: i_awburst
+      };
+
+  clm_skid #(
+      .WIDTH(REQUEST_W)
+  ) u_read_in (
+      .i_clk  (i_clk),
+      .i_rst_n(input_rst_n),
+      .i_valid(i_arvalid && open),
+      .o_ready(read_in_ready),
+      .i_data (read_in),
+      .o_valid(read_head_valid),
+      .i_ready(read_pop),
+      .o_data (read_head)
+  );
+
+  clm_skid #(
+      .WIDTH(REQUEST_W)
+  ) u_write_in (
+      .i_clk  (i_clk),
+      .i_rst_n(input_rst_n),
+      .i_valid(i_awvalid && open),
+      .o_ready(write_in_ready),
+      .i_data (write_in),
+      .o_valid(write_head_valid),
+      .i_ready(write_pop),
+      .o_data (write_head)
+  );
+
+  // the other channel has the turn after every cycle in which this one was chosen
+  turn_e    sel;
+  turn_e    turn_nxt;
+  logic     request_valid;
+  request_t request;
 
   always_comb begin
-    if (turn_r == TURN_WRITE) begin
-      request_valid = i_awvalid;
-      addr          = i_awaddr;
-      len           = i_awlen;
-      size          = i_awsize;
-      burst         = i_awburst;
-    end else begin
-      request_valid = i_arvalid;
-      addr          = i_araddr;
-      len           = i_arlen;
-      size          = i_arsize;
-      burst         = i_arburst;
-    end
+    if (read_head_valid && write_head_valid) sel = turn_r;
+    else if (write_head_valid) sel = TURN_WRITE;
+    else if (read_head_valid) sel = TURN_READ;
+    else sel = turn_r;
+    turn_nxt = (sel == TURN_WRITE) ? TURN_READ : TURN_WRITE;
+
+    request_valid = (sel == TURN_WRITE) ? write_head_valid : read_head_valid;
+    request = (sel == TURN_WRITE) ? write_head : read_head;
   end
+
+  logic [HADDR_W-1:0] addr;
+  logic [        7:0] len;
+  logic [        2:0] size;
+  logic [        1:0] burst;
+
+  assign addr  = request.addr;
+  assign len   = request.len;
+  assign size  = request.size;
+  assign burst = request.burst;
 
   // burst shape, same rules as the decode stage
   logic  [         6:0] size_mask;
@@ -126,7 +205,7 @@ module clm_host_req
     end
   end
 
-  // room at the next slot of the channel that has the turn
+  // room at the next slot of the chosen channel
   logic  [  TAGS-1:0] tags_free;
   logic  [ SLOTS-1:0] slots_free;
   runs_t [ SLOTS-1:0] runs;
@@ -135,39 +214,21 @@ module clm_host_req
   logic               room;
 
   always_comb begin
-    tags_free    = (turn_r == TURN_WRITE) ? write_tags_free_r : read_tags_free_r;
-    slots_free   = slots_free_r[turn_r];
-    runs         = runs_r[turn_r];
-    slot         = next_slot_r[turn_r];
+    tags_free    = (sel == TURN_WRITE) ? write_tags_free_r : read_tags_free_r;
+    slots_free   = slots_free_r[sel];
+    runs         = runs_r[sel];
+    slot         = next_slot_r[sel];
     runs_at_slot = runs[slot];
     room         = (tags_free != '0) && ((runs_at_slot & lines_onehot) != '0);
   end
 
-  // the turn is a register, and ready also depends on the line count of the request
-  assign o_arready = i_enable && (turn_r == TURN_READ) && room;
-  assign o_awready = i_enable && (turn_r == TURN_WRITE) && room;
+  logic read_accept;
+  logic write_accept;
 
-  logic  read_accept;
-  logic  write_accept;
-  logic  read_waiting;
-  logic  write_waiting;
-  turn_e turn_nxt;
-
-  assign read_accept   = i_arvalid && o_arready;
-  assign write_accept  = i_awvalid && o_awready;
-  assign read_waiting  = i_arvalid && !read_accept;
-  assign write_waiting = i_awvalid && !write_accept;
-
-  always_comb begin
-    turn_nxt = turn_r;
-    if (read_waiting && write_waiting) begin
-      turn_nxt = (turn_r == TURN_READ) ? TURN_WRITE : TURN_READ;
-    end else if (write_waiting) begin
-      turn_nxt = TURN_WRITE;
-    end else if (read_waiting) begin
-      turn_nxt = TURN_READ;
-    end
-  end
+  assign read_accept  = request_valid && room && open && i_decode_ready && (sel == TURN_READ);
+  assign write_accept = request_valid && room && open && i_decode_ready && (sel == TURN_WRITE);
+  assign read_pop     = read_accept;
+  assign write_pop    = write_accept;
 
   // first free tag
   logic [TAG_W-1:0] tag;
@@ -197,14 +258,14 @@ module clm_host_req
     end
   end
 
-  // accepted request
+  // allocated request
   assign o_accept_valid       = read_accept || write_accept;
-  assign o_accept_write       = (turn_r == TURN_WRITE);
+  assign o_accept_write       = (sel == TURN_WRITE);
   assign o_accept_tag         = tag;
   assign o_accept_slot        = slot;
   assign o_accept_lines       = lines;
   assign o_accept_burst_error = burst_error;
-  assign o_accept_id          = (turn_r == TURN_WRITE) ? i_awid : i_arid;
+  assign o_accept_id          = request.id;
   assign o_accept_addr        = addr;
   assign o_accept_len         = len;
   assign o_accept_size        = size;
@@ -240,7 +301,7 @@ module clm_host_req
     end
   end
 
-  // the next slot moves past an accepted request, on to the first run that fits a waiting one,
+  // the next slot moves past an allocated request, on to the first run that fits a waiting one,
   // or while idle on to the first of the longest runs
   logic [MAX_LINES-1:0][SLOT_W-1:0] slot_after;
   logic [   SLOT_W-1:0]             slot_nxt;
@@ -318,7 +379,7 @@ module clm_host_req
       slots_free_r[TURN_READ] <= (slots_free_r[TURN_READ] & ~read_slots_taken) | i_read_slot_free;
       slots_free_r[TURN_WRITE] <= (slots_free_r[TURN_WRITE] & ~write_slots_taken) | i_write_slot_free;
       runs_r <= runs_nxt;
-      next_slot_r[turn_r] <= slot_nxt;
+      next_slot_r[sel] <= slot_nxt;
       charge_valid_r <= o_accept_valid;
       charge_lines_r <= lines;
     end
@@ -328,13 +389,10 @@ module clm_host_req
   assign o_charge_lines = charge_lines_r;
 
 `ifndef SYNTHESIS
-  a_one_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_arready && o_awready));
-
   a_slots_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_accept_valid |-> ((slot_mask & ~slots_free) == '0))
-  else $error("clm_host_req: accepted request on a slot in use");
+  else $error("clm_host_req: allocated request on a slot in use");
 
   a_lines_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -353,6 +411,20 @@ module clm_host_req
   a_read_slot_given_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_slot_free & slots_free_r[TURN_READ]) == '0)
   else $error("clm_host_req: reorder slot given back twice");
+
+  a_no_accept_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept_valid |-> open && i_decode_ready);
+
+  // a stop or a negative bucket can take ready away from an idle channel, nothing else can
+  a_read_ready_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_arready && !i_arvalid |=> o_arready || i_stop || i_bucket_neg)
+  else $error("clm_host_req: ARREADY dropped without a handshake");
+
+  a_write_ready_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_awready && !i_awvalid |=> o_awready || i_stop || i_bucket_neg)
+  else $error("clm_host_req: AWREADY dropped without a handshake");
 
   a_write_slot_given_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_write_slot_free & slots_free_r[TURN_WRITE]) == '0)

@@ -8,7 +8,7 @@ module clm_host_wr
     input logic i_rst_n,
     input logic i_stop,
 
-    // accepted write, cycle 0
+    // allocated write, cycle 1
     input logic                i_accept_valid,
     input logic [   TAG_W-1:0] i_accept_tag,
     input logic [AXI_ID_W-1:0] i_accept_id,

@@ -4,7 +4,7 @@ module clm_host_decode_tb;
   localparam int CYCLE_LIMIT = 3_000_000;
   localparam int BUILDS = 2;
   localparam int FMAP_OF[BUILDS] = '{LARGE_FMAP_ENTRIES, SMALL_FMAP_ENTRIES};
-  localparam int STAGES = 4;
+  localparam int STAGES = 3;
   localparam int DIV_W = 49;
   localparam int WAYS_SETTINGS = 8;
   localparam int WAYS_OF[WAYS_SETTINGS] = '{1, 2, 3, 4, 6, 8, 12, 16};

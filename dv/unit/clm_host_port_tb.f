@@ -6,6 +6,7 @@ rtl/clm_div3.sv
 rtl/clm_host_decode.sv
 rtl/clm_chan_map.sv
 rtl/clm_host_order.sv
+rtl/clm_skid.sv
 rtl/clm_host_req.sv
 rtl/clm_host_lists.sv
 rtl/clm_host_rd.sv

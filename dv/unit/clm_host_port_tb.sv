@@ -382,6 +382,8 @@ module clm_host_port_tb;
   request outstanding   [$];
   request ar_request;
   request aw_request;
+  request ar_waiting    [$];
+  request aw_waiting    [$];
   int     charge_expect;
 
   typedef struct {
@@ -536,16 +538,42 @@ module clm_host_port_tb;
     end
   endfunction
 
-  // accept side bookkeeping
+  // handshake bookkeeping
   function automatic void accepted(request r);
     register_request(r);
     outstanding.push_back(r);
     if (r.write) write_pending[int'(r.id)].push_back(r);
     else read_pending[int'(r.id)].push_back(r);
-    if (r.dec_err == DERR_NONE) lookup_queue.push_back(r);
-    if (r.fail) log_queue.push_back(r);
+    if (r.write) aw_waiting.push_back(r);
+    else ar_waiting.push_back(r);
     if (r.burst == AXI_BURST_WRAP && !r.fail) wraps_done++;
   endfunction
+
+  // Allocation order between reads and writes is the design's choice, so the bench takes the
+  // direction from the port and checks the request against the front of that channel's queue.
+  task automatic allocated(logic write, logic [AXI_ID_W-1:0] id, logic [HADDR_W-1:0] addr,
+                           logic [7:0] len);
+    request r;
+    if (write ? (aw_waiting.size() == 0) : (ar_waiting.size() == 0)) begin
+      fail_check($sformatf("allocation of a %s with none waiting", write ? "write" : "read"));
+      return;
+    end
+    r = write ? aw_waiting.pop_front() : ar_waiting.pop_front();
+    if (id !== r.id || addr !== r.addr || len !== r.len) begin
+      fail_check($sformatf(
+                 "allocated id %0h addr %0h len %0d, model id %0h addr %0h len %0d",
+                 id,
+                 addr,
+                 len,
+                 r.id,
+                 r.addr,
+                 r.len
+                 ));
+    end
+    if (r.dec_err == DERR_NONE) lookup_queue.push_back(r);
+    if (r.fail) log_queue.push_back(r);
+    charge_expect = r.lines;
+  endtask
 
   // drive every input for this cycle
   task automatic drive_inputs();
@@ -631,6 +659,12 @@ module clm_host_port_tb;
       i_arlen   = ar_request.len;
       i_arsize  = ar_request.size;
       i_arburst = ar_request.burst;
+    end else if (random_traffic) begin
+      i_arid    = AXI_ID_W'($urandom);
+      i_araddr  = HADDR_W'({$urandom, $urandom});
+      i_arlen   = 8'($urandom);
+      i_arsize  = 3'($urandom);
+      i_arburst = 2'($urandom);
     end
     i_awvalid = (aw_request != null) && !i_stop;
     if (aw_request != null) begin
@@ -639,6 +673,12 @@ module clm_host_port_tb;
       i_awlen   = aw_request.len;
       i_awsize  = aw_request.size;
       i_awburst = aw_request.burst;
+    end else if (random_traffic) begin
+      i_awid    = AXI_ID_W'($urandom);
+      i_awaddr  = HADDR_W'({$urandom, $urandom});
+      i_awlen   = 8'($urandom);
+      i_awsize  = 3'($urandom);
+      i_awburst = 2'($urandom);
     end
     i_wvalid = (w_queue.size() != 0) && !i_stop && (($urandom % 100) < 85);
     if (w_queue.size() != 0) begin
@@ -720,8 +760,9 @@ module clm_host_port_tb;
       piece_t [NUM_PORTS-1:0] heads, logic [AXI_ID_W-1:0] rid, logic [DATA_W-1:0] rdata,
       logic [1:0] rresp, logic rlast, logic [LEVEL_W-1:0] ruser, logic [AXI_ID_W-1:0] bid,
       logic [1:0] bresp, logic [LEVEL_W-1:0] buser, wline_t pull_data, bit lk_reply_now,
-      logic lk_epoch_now);
-    // charge, one cycle after the handshake
+      logic lk_epoch_now, bit alloc_seen, logic alloc_write, logic [AXI_ID_W-1:0] alloc_id,
+      logic [HADDR_W-1:0] alloc_addr, logic [7:0] alloc_len);
+    // charge, one cycle after the allocation
     if (charge_seen) begin
       if (charge_expect < 0) fail_check("charge without a request");
       else if (int'(charge_lines) != charge_expect) begin
@@ -734,14 +775,13 @@ module clm_host_port_tb;
 
     if (ar_hs) begin
       accepted(ar_request);
-      charge_expect = ar_request.lines;
       ar_request = null;
     end
     if (aw_hs) begin
       accepted(aw_request);
-      charge_expect = aw_request.lines;
       aw_request = null;
     end
+    if (alloc_seen) allocated(alloc_write, alloc_id, alloc_addr, alloc_len);
     if (w_hs) void'(w_queue.pop_front());
 
     // fence count model: add at the check, take away at admission
@@ -921,6 +961,11 @@ module clm_host_port_tb;
     logic                      lk_epoch_now;
     bit                        pull_issued;
     line_job_t                 pull_issue_job;
+    bit                        alloc_seen;
+    logic                      alloc_write;
+    logic      [ AXI_ID_W-1:0] alloc_id;
+    logic      [  HADDR_W-1:0] alloc_addr;
+    logic      [          7:0] alloc_len;
 
     drive_inputs();
     pull_issued    = pull_pending;
@@ -945,6 +990,11 @@ module clm_host_port_tb;
     lk_epoch_now  = lookup_epoch;
     pulled        = pull_issued_last;
     pull_job      = pull_job_last;
+    alloc_seen    = u_dut.accept_valid;
+    alloc_write   = u_dut.accept_write;
+    alloc_id      = u_dut.accept_id;
+    alloc_addr    = u_dut.accept_addr;
+    alloc_len     = u_dut.accept_len;
     if (i_ret_valid) ret_cycle_last = cycle;
     if (r_hs) beat_cycles.push_back(cycle);
     if (ar_hs) ar_cycle_last = cycle;
@@ -952,7 +1002,7 @@ module clm_host_port_tb;
     update_models(ar_hs, aw_hs, w_hs, r_hs, b_hs, lk_hs, pulled, pull_job, log_seen, log_evt,
                   charge_seen, charge_lines, adm, adm_last_seen, heads, o_rid, o_rdata, o_rresp,
                   o_rlast, o_ruser, o_bid, o_bresp, o_buser, o_pull_data, lk_reply_now,
-                  lk_epoch_now);
+                  lk_epoch_now, alloc_seen, alloc_write, alloc_id, alloc_addr, alloc_len);
     pull_issued_last = pull_issued;
     pull_job_last    = pull_issue_job;
     stop_last        = i_stop;
@@ -1118,6 +1168,8 @@ module clm_host_port_tb;
         stop_knob  = 1;
         ar_request = null;
         aw_request = null;
+        ar_waiting.delete();
+        aw_waiting.delete();
         w_queue.delete();
         @(posedge i_clk);
         for (int k = 0; k < DRAIN_LIMIT && !quiet(); k++) @(posedge i_clk);
