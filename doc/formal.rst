@@ -5,9 +5,10 @@ The units whose faults simulation misses most easily are proved with
 SymbiYosys: the tracker (per-line ordering, entries and counts), the host
 port's ID chains (response order), the FIFO, the return crossbar and the
 round-robin arbiter (exclusive grants, routing and progress), the extent map
-(epoch flip and lookups at the flip) and the port arbiter (tracker and quota
-limits). ``make formal`` runs every proof through ``formal/run.sh`` and fails
-on any result other than a pass, including a time-out or an undecided
+(epoch flip and lookups at the flip), the port arbiter (tracker and quota
+limits) and the maintenance engine (the release fence and zero-fill
+completion). ``make formal`` runs every proof through ``formal/run.sh`` and
+fails on any result other than a pass, including a time-out or an undecided
 induction. The figures below were measured by ``make formal``.
 
 Property wrappers
@@ -23,9 +24,10 @@ asserted again in any later cycle. Every proof starts in reset.
 
 Properties that range over many items are checked for one watched item chosen
 by the solver: a tracker line and one allocation on it, a host tag and its ID,
-a forward map entry and an ownership entry, a crossbar port and host. The
-watched inputs may change only while reset is asserted, so every choice is
-covered.
+a forward map entry and an ownership entry, a crossbar port and host, a
+release accepted by the maintenance engine. The watched inputs may change only
+while reset is asserted, and a marked allocation or release is picked in the
+cycle it is accepted, so every choice is covered.
 
 Every property is written twice. The form for SymbiYosys is a clocked
 ``assert property`` of one expression, with helper registers for anything
@@ -37,13 +39,47 @@ testbench cannot drive an illegal case unnoticed.
 
 Induction needs the unit's internal state tied to the model. Lemmas do this
 through hierarchical references into the unit (for example, the tracker's
-valid, wait and predecessor fields). Lemmas are proved like every other
-property. Where a lemma compares every pair or triple of entries, it is built
-only for a window of entries in use, which the wrapper enforces by an
-assumption on the environment (the tracker allocates only into its lowest
-four entries, the host port uses only its lowest six tags). The unit itself
-keeps its shipped size in every proof, because ``TRK_ENTRIES`` and ``TAGS``
-are package constants.
+valid, wait and predecessor fields, the round-robin pointers of its pickers,
+and the maintenance engine's queue and walker counts). Lemmas are proved like
+every other property. Where a lemma compares every pair or triple of entries,
+it is built for at most 16 entries or tags in use.
+
+Instance sizes
+--------------
+
+``clm_tracker`` and ``clm_host_order`` take their number of entries as the
+parameter ``ENTRIES``, which defaults to ``TRK_ENTRIES`` (64) and ``TAGS``
+(64). Every instance in the RTL keeps the default. The proofs run the same
+RTL in three ways:
+
+* A small instance with every entry usable (4 tracker entries, 8 host-order
+  tags) is proved by induction. This is the full-induction proof of the
+  ordering, entry and count properties.
+* The shipped size with allocation held to a window by an assumption on the
+  environment (the tracker allocates only into its lowest four entries, the
+  host port uses only its lowest six tags) is proved by induction. This checks
+  the index and count widths, the lowest-free pick and the 64-wide pickers at
+  their shipped size.
+* The shipped size with every entry usable is run bounded, because the
+  lemmas over all pairs and triples of 64 entries are too large to build.
+
+The small instance stands for the shipped one because every entry has the
+same logic, built by the same loops at every size, and entries interact only
+through the line compare, the predecessor index, the lowest-free pick, the
+round-robin pickers and the counts. A fault that needs more entries in use
+than the small instance has (a line chain longer than 4, more than 8 tags of
+one ID) is not covered by induction. It is covered only by the bounded run and
+by simulation. This is an argument, not a proved reduction.
+
+The maintenance engine is proved at the small and the large build
+(``NUM_HOSTS`` and ``NUM_PORTS`` of 4 and 2, and 16 and 8), so no size
+argument is needed. The extent size and the number of ports in use are free
+within the specified ranges, so a zero-fill pass on a port is between 128
+lines (512 at 2 ports) and 2^24 lines long. No pass ends within the base case,
+and the end of a pass is covered by the induction step only.
+
+The port arbiter's host count is the parameter ``NUM_HOSTS``. It is proved by
+induction at 4 hosts and bounded at 16.
 
 Properties
 ----------
@@ -79,6 +115,11 @@ Properties
      - ``unblocked_offered``
      - Once every older access of its line has completed, a watched entry that
        has not issued is offered for issue in the same cycle.
+   * -
+     - ``take_bound``
+     - From then until it issues, at most n - 1 takes of its kind (read or
+       write) go to other entries, n being the number of entries that can be
+       in use.
    * - ``clm_host_order``
      - ``active``
      - The active tags are exactly those allocated and not released.
@@ -151,23 +192,45 @@ Properties
    * -
      - ``zero_grant``
      - A zero-fill grant allocates a maintenance write of the offered line.
+   * - ``clm_maint``
+     - ``fence_done``
+     - A watched release completes only after a cycle, with no older release
+       left, in which its host's pending count and the tracker count of every
+       port were zero for its old epoch.
+   * -
+     - ``done_op``
+     - Releases complete in the order accepted, and the watched one completes
+       with the operation it was accepted with.
+   * -
+     - ``zero_after_fence``
+     - While the watched release is the oldest, zero-fill lines are offered
+       only if it is an owner's release and its fence has passed.
+   * -
+     - ``zero_acked``
+     - When any release completes, every zero-fill write granted on every port
+       has its completion.
 
 Together, ``line_single`` and ``issue_in_order`` state that accesses to a line
 reach memory in admission order, one at a time. Progress of a tracker entry
-follows from three proved steps: ``unblocked_offered`` (an entry is offered as
-soon as its line is clear), ``fair`` at ``N = 64`` (an offered entry is taken
-before 63 other takes) and ``line_single`` with ``issue_in_order`` (the
-entries ahead of it on its line go one at a time). An entry with k older
-accesses on its line is therefore issued after at most k memory completions
-plus 64 takes per access. This composition is an argument, not one proved
-property.
+follows from proved steps: ``unblocked_offered`` (an entry is offered as soon
+as its line is clear), ``take_bound`` (an offered entry is taken after at
+most n - 1 other takes of its kind, 63 at the shipped size) and
+``line_single`` with ``issue_in_order`` (the entries ahead of it on its line go
+one at a time). An entry with k older accesses on its line is therefore issued
+after at most k memory completions plus 64 takes per access. The composition
+over the line is an argument, not one proved property.
+
+The fence properties hold for any behavior of the busy inputs. They do not
+rely on an old-epoch count staying at zero once it has reached it, which the
+rest of the design ensures (no new line takes an old epoch after the flip).
 
 Results
 -------
 
-Times are wall-clock seconds of one ``make formal`` run with four jobs in
-parallel. Induction depth is the k of k-induction. A bounded result covers
-every input sequence of that many cycles from reset and nothing beyond.
+Times are from one ``make formal`` run with four jobs in parallel. Wall is
+wall-clock seconds, and CPU is the process time that SymbiYosys reports for
+the task's tools. Induction depth is the k of k-induction. A bounded result
+covers every input sequence of that many cycles from reset and nothing beyond.
 
 .. list-table::
    :header-rows: 1
@@ -175,59 +238,97 @@ every input sequence of that many cycles from reset and nothing beyond.
    * - Job and task
      - Sizes
      - Result
-     - Time
+     - Wall
+     - CPU
+   * - ``clm_tracker entries4``
+     - 4 entries, all usable, 4 hosts, any line address
+     - proved, induction depth 2
+     - 89 s
+     - 22 s
    * - ``clm_tracker window``
      - 64 entries, at most 4 in use, 4 hosts, any line address
      - proved, induction depth 2
-     - 52 s
+     - 125 s
+     - 45 s
    * - ``clm_tracker full``
      - 64 entries, all usable, 4 hosts, window lemmas not built
      - bounded, depth 8
-     - 64 s
+     - 178 s
+     - 68 s
+   * - ``clm_host_order tags8``
+     - 8 tags, all usable, any ID
+     - proved, induction depth 2
+     - 365 s
+     - 51 s
    * - ``clm_host_order window``
      - 64 tags, at most 6 in use, any ID
      - proved, induction depth 2
-     - 20 s
+     - 108 s
+     - 16 s
    * - ``clm_host_order full``
      - 64 tags, all usable, chain lemma not built
      - bounded, depth 7
-     - 121 s
+     - 557 s
+     - 83 s
    * - ``clm_fifo depth1``, ``depth3``, ``depth4``, ``depth64``
      - 8-bit words, depth 1, 3, 4 and 64
      - proved, induction depth 4
-     - 1 to 5 s
+     - 5 to 14 s
+     - 0 to 2 s
    * - ``clm_ret_xbar small``
      - 4 hosts, 2 ports, ``WAIT_BOUND`` 6
      - proved, induction depth 14
-     - 67 s
+     - 255 s
+     - 58 s
    * - ``clm_ret_xbar large``
      - 16 hosts, 8 ports, ``wait_bound`` not checked
      - proved, induction depth 3
-     - 213 s
+     - 542 s
+     - 225 s
    * - ``clm_rr_arb n4``, ``n16``, ``n64``
      - 4, 16 and 64 requesters
      - proved, induction depth 2
-     - 1 to 3 s
+     - 3 to 9 s
+     - 0 to 2 s
    * - ``clm_extent_map tiny``
      - 2 hosts, 4 forward map and 4 ownership entries
      - proved, induction depth 3
-     - 2 s
+     - 6 s
+     - 1 s
    * - ``clm_extent_map small``, ``large``
      - the small and large builds
      - proved, induction depth 3
-     - 4 s and 7 s
+     - 11 s and 46 s
+     - 1 s and 6 s
    * - ``clm_port_arb small``
      - 4 hosts
      - proved, induction depth 2
-     - 48 s
+     - 243 s
+     - 34 s
    * - ``clm_port_arb large``
      - 16 hosts
      - bounded, depth 6
-     - 80 s
+     - 334 s
+     - 57 s
+   * - ``clm_maint small``
+     - 4 hosts, 2 ports (the small build), any extent size
+     - proved, induction depth 10
+     - 44 s
+     - 10 s
+   * - ``clm_maint large``
+     - 16 hosts, 8 ports (the large build), any extent size
+     - proved, induction depth 4
+     - 190 s
+     - 27 s
 
-The whole run took 268 s of wall-clock time. The return crossbar's bound of 6
-cycles is tight at 4 hosts and 2 ports, because a bounded run with
-``WAIT_BOUND`` 5 finds a request that waits 6 cycles.
+The run shared the machine with synthesis and layout jobs (a load average of
+about 30 on 8 cores) and took 918 s of wall-clock time, over the budget of
+about ten minutes. The tasks used 708 s of CPU time in all, and the longest
+task (``clm_ret_xbar large``) 225 s. On an otherwise idle machine the run is
+therefore expected to take about five minutes, but that figure was not
+measured. The return crossbar's bound of 6 cycles is tight at 4 hosts and 2
+ports, because a bounded run with ``WAIT_BOUND`` 5 finds a request that waits
+6 cycles.
 
 Simulation of the concurrent forms
 ----------------------------------
@@ -237,18 +338,47 @@ cycles with resets in mid-traffic, checks every concurrent property and
 assumption of its wrapper and the unit's own assertions, and fails when its
 stimulus did not reach the cases it counts (marked words popped, watched tags
 waiting behind older ones, grants, epoch flips, hazards and full trackers).
-The tracker and host-order testbenches use windows of 16 entries and 16 tags,
-so that the lemmas are checked in simulation as well.
+The tracker and host-order testbenches use windows of 16 entries and 16 tags of
+the shipped 64, so that the lemmas are checked in simulation as well. The
+tracker testbench slows its memory in every other phase of 2,000 cycles, so
+that entries on many lines queue for the pickers, and fails unless a marked
+entry was passed over at least 8 times.
+
+``clm_maint_props_tb`` runs the maintenance wrapper at 4 hosts and 2 ports
+for 100,000 cycles. The busy inputs rise and fall at random, independent of
+the operations, and every zero-fill write completes after a random delay, a
+few with an error so that passes are run again. It fails unless at least 50
+watched releases completed, 8 of them with zero-fill, and the watched release
+waited at its fence for at least 1,000 cycles.
+
+Every property of every wrapper has its concurrent form in these testbenches,
+including the lemmas.
 
 Planted faults
 --------------
 
-Each property was shown to fail. For every property, a one-line fault was
-applied to a copy of the RTL, never to the product, and the proof was run with
-only that property kept. Every fault below made the proof fail. Each also
-made the concurrent form fail in its testbench at seed 1, except the fault for
-``unblocked_offered``: it stalls the tracker before a marked entry reaches the
-case at seed 1, and the concurrent form fails at seeds 3, 5 and 6.
+Each property was shown to fail. The faults below are deliberate test bugs.
+For every property, a one-line fault was applied to a copy of the RTL, never
+to the product, and the proof was run with only that property kept. Every
+fault below made the proof fail. Each also made the concurrent form fail in
+its testbench at seed 1, except the fault for ``unblocked_offered``: it stalls
+the tracker before a marked entry reaches the case at seed 1, and the
+concurrent form fails at seeds 3, 5 and 6.
+
+The faults for ``take_bound`` and the ``clm_maint`` properties were run as
+bounded proofs (depth 12 at 4 tracker entries, depth 10 at 4 hosts and 2
+ports), which found a counterexample to the kept property, except the fault
+for ``zero_acked``. A zero-fill pass is at least 512 lines long at 2 ports, so
+its end lies beyond any practical bounded run. With that fault, the induction
+step of the proof fails on ``zero_acked``, and the concurrent form fails in its
+testbench at seed 1. The testbench runs for these faults kept only the one
+concurrent property and left out the unit's own assertions, which catch some
+of the faults first.
+
+The faults for ``line_single`` and ``issue_in_order`` were also run as bounded
+proofs of depth 10 at 4 tracker entries, and those for ``active`` and
+``head_oldest`` of depth 8 at 8 tags. Each found a counterexample to the kept
+property. The other faults were not run at these sizes.
 
 .. list-table::
    :header-rows: 1
@@ -313,24 +443,47 @@ case at seed 1, and the concurrent form fails at seeds 3, 5 and 6.
      - a stop ends a partly admitted piece
    * - ``zero_grant``
      - the zero-fill line address is changed by the load level
+   * - ``take_bound``
+     - the read picker's pointer never moves
+   * - ``fence_done``
+     - the fence ignores the tracker count of the last port
+   * - ``done_op``
+     - the completion carries the operation behind the head
+   * - ``zero_after_fence``
+     - the walkers also start while the fence is pending
+   * - ``zero_acked``
+     - a pass ends when every line has been granted, not answered
 
 Every lemma was also shown to fail under a fault of the state it constrains.
+The new lemmas failed in bounded runs and in their testbenches at seed 1 under
+these faults: a picker pointer that clears only the bit above the winner
+(``lemma_pointer``), a release queue count that misses a retire in a cycle
+with a push (``lemma_queue``), a walker that starts one line short
+(``lemma_walker``) and a queued operation stored with a changed bit
+(``lemma_marked``).
 
 Limits
 ------
 
-* The tracker is proved by induction with at most four entries in use, and to
-  depth 8 with all 64 usable. The host-order chains are proved by induction
-  with at most six tags in use, and to depth 7 with all 64. Larger windows did
-  not finish within ten minutes. A parameter for the number of entries of
-  ``clm_tracker`` and the number of tags of ``clm_host_order`` would allow
-  induction at a small size with every entry usable.
+* The tracker is proved by induction at 4 entries with all usable and at 64
+  entries with at most four in use, and to depth 8 with all 64 usable. The
+  host-order chains are proved by induction at 8 tags with all usable and at
+  64 tags with at most six in use, and to depth 7 with all 64. Induction at 8
+  tracker entries did not finish within five minutes, and larger windows did
+  not finish within ten. The shipped size with every entry usable stays
+  bounded, because the lemmas over all pairs and triples of 64 entries are too
+  large to build.
 * ``wait_bound`` is proved at 4 hosts and 2 ports only. No bound is proved
   for the large build's crossbar.
 * The port arbiter is proved by induction at 4 hosts and to depth 6 at 16
-  hosts, where induction did not finish within ten minutes.
-* ``fair`` counts grants, not cycles. The tracker progress bound is composed
-  as described above, not proved as one property.
+  hosts. Induction did not finish within 15 minutes at 8 hosts, nor within
+  ten at 16, so 16 hosts stay bounded.
+* The maintenance proof does not show that a pass writes every line of the
+  extent's port-local range, nor when a HOST_DOWN completes. Both are
+  covered by ``clm_maint_tb`` only.
+* ``fair`` and ``take_bound`` count grants and takes, not cycles. The tracker
+  progress bound over a line is composed as described above, not proved as
+  one property.
 * Quotas are held constant in the port arbiter proof, so a quota lowered by
   SET_QOS while a host holds more entries than the new quota is not covered.
 * The extent map's proof covers the map alone. That management issues no

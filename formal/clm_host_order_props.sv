@@ -1,28 +1,32 @@
 module clm_host_order_props
   import clm_pkg::*;
 #(
-    parameter  int TAGS_IN_USE  = TAGS,
+    parameter  int ENTRIES      = TAGS,
+    parameter  int TAGS_IN_USE  = ENTRIES,
+    localparam int IDX_W        = $clog2(ENTRIES),
     localparam int WINDOW_IDX_W = (TAGS_IN_USE > 1) ? $clog2(TAGS_IN_USE) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     input logic                i_alloc_valid,
-    input logic [   TAG_W-1:0] i_alloc_tag,
+    input logic [   IDX_W-1:0] i_alloc_tag,
     input logic [AXI_ID_W-1:0] i_alloc_id,
     input logic                i_release_valid,
-    input logic [   TAG_W-1:0] i_release_tag,
+    input logic [   IDX_W-1:0] i_release_tag,
 
     // watched tag and id, changed only in reset
-    input logic [   TAG_W-1:0] i_watch_tag,
+    input logic [   IDX_W-1:0] i_watch_tag,
     input logic [AXI_ID_W-1:0] i_watch_id
 );
 
-  logic [TAGS-1:0]               active;
-  logic [TAGS-1:0]               head;
-  logic [TAGS-1:0][AXI_ID_W-1:0] id;
+  logic [ENTRIES-1:0]               active;
+  logic [ENTRIES-1:0]               head;
+  logic [ENTRIES-1:0][AXI_ID_W-1:0] id;
 
-  clm_host_order u_dut (
+  clm_host_order #(
+      .ENTRIES(ENTRIES)
+  ) u_dut (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_alloc_valid  (i_alloc_valid),
@@ -36,14 +40,14 @@ module clm_host_order_props
   );
 
   // reference model: active tags, tags of the watched id, and those older than the watched tag
-  logic [TAGS-1:0] model_active_r;
-  logic [TAGS-1:0] model_watch_id_r;
-  logic [TAGS-1:0] older_r;
-  logic [TAGS-1:0] alloc_mask;
-  logic [TAGS-1:0] release_mask;
-  logic            watch_alloc;
-  logic            watch_active;
-  logic            watch_oldest;
+  logic [ENTRIES-1:0] model_active_r;
+  logic [ENTRIES-1:0] model_watch_id_r;
+  logic [ENTRIES-1:0] older_r;
+  logic [ENTRIES-1:0] alloc_mask;
+  logic [ENTRIES-1:0] release_mask;
+  logic               watch_alloc;
+  logic               watch_active;
+  logic               watch_oldest;
 
   always_comb begin
     alloc_mask = '0;
@@ -75,7 +79,7 @@ module clm_host_order_props
   end
 
   // watched inputs as last seen
-  logic [   TAG_W-1:0] watch_tag_r;
+  logic [   IDX_W-1:0] watch_tag_r;
   logic [AXI_ID_W-1:0] watch_id_r;
 
   always_ff @(posedge i_clk) begin
@@ -83,10 +87,12 @@ module clm_host_order_props
     watch_id_r  <= i_watch_id;
   end
 
+  localparam int LEMMA_TAGS = 16;
+
   logic lemma_chain;
 
-  // the lemma quantifies over triples of tags, so it is built for the tags in use only
-  if (TAGS_IN_USE < TAGS) begin : g_window
+  // the lemma quantifies over triples of tags, so it is built for a window of at most 16 tags
+  if (TAGS_IN_USE <= LEMMA_TAGS) begin : g_window
     // chains over the tags in use, for the induction lemmas
     logic [TAGS_IN_USE-1:0][TAGS_IN_USE-1:0] older_m_r;
     logic [TAGS_IN_USE-1:0][AXI_ID_W-1:0]    model_id_r;
@@ -111,7 +117,7 @@ module clm_host_order_props
       for (int i = 0; i < TAGS_IN_USE; i++) begin
         logic has_older;
         logic has_younger;
-        logic [TAG_W-1:0] next;
+        logic [IDX_W-1:0] next;
         has_older = 1'b0;
         has_younger = 1'b0;
         next = u_dut.next_r[i];
@@ -127,7 +133,7 @@ module clm_host_order_props
               if (older_m_r[i][j]) has_younger = 1'b1;
               // the next pointer names the oldest younger tag of the id
               if (u_dut.has_next_r[i] && older_m_r[i][j] && (32'(next) < TAGS_IN_USE) &&
-                  (TAG_W'(j) != next) && !older_m_r[next[WINDOW_IDX_W-1:0]][j])
+                  (IDX_W'(j) != next) && !older_m_r[next[WINDOW_IDX_W-1:0]][j])
                 lemma_chain = 1'b0;
             end
           end

@@ -1,8 +1,11 @@
 [tasks]
+entries4
 window
 full
 
 [options]
+entries4: mode prove
+entries4: depth 2
 window: mode prove
 window: depth 2
 full: mode bmc
@@ -12,6 +15,7 @@ full: depth 8
 smtbmc bitwuzla
 
 [script]
+entries4: read_slang -D FORMAL -G ENTRIES=4 clm_pkg.sv clm_rr_arb.sv clm_tracker.sv clm_tracker_props.sv --top clm_tracker_props
 window: read_slang -D FORMAL -G IN_USE_MAX=4 clm_pkg.sv clm_rr_arb.sv clm_tracker.sv clm_tracker_props.sv --top clm_tracker_props
 full: read_slang -D FORMAL clm_pkg.sv clm_rr_arb.sv clm_tracker.sv clm_tracker_props.sv --top clm_tracker_props
 prep -top clm_tracker_props

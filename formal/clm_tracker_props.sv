@@ -1,42 +1,46 @@
 module clm_tracker_props
   import clm_pkg::*;
 #(
-    parameter int NUM_HOSTS  = 4,
-    parameter int IN_USE_MAX = TRK_ENTRIES
+    parameter  int NUM_HOSTS  = 4,
+    parameter  int ENTRIES    = TRK_ENTRIES,
+    parameter  int IN_USE_MAX = ENTRIES,
+    localparam int IDX_W      = $clog2(ENTRIES),
+    localparam int CNT_W      = $clog2(ENTRIES + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                      i_alloc_valid,
-    input line_req_t                 i_alloc,
-    input logic                      i_alloc_issue,
-    input logic                      i_rd_take,
-    input logic                      i_wr_take,
-    input logic                      i_rd_done_valid,
-    input logic      [TRK_IDX_W-1:0] i_rd_done_idx,
-    input logic                      i_wr_done_valid,
-    input logic      [TRK_IDX_W-1:0] i_wr_done_idx,
-    input logic                      i_ret_free_valid,
-    input logic      [TRK_IDX_W-1:0] i_ret_free_idx,
+    input logic                  i_alloc_valid,
+    input line_req_t             i_alloc,
+    input logic                  i_alloc_issue,
+    input logic                  i_rd_take,
+    input logic                  i_wr_take,
+    input logic                  i_rd_done_valid,
+    input logic      [IDX_W-1:0] i_rd_done_idx,
+    input logic                  i_wr_done_valid,
+    input logic      [IDX_W-1:0] i_wr_done_idx,
+    input logic                  i_ret_free_valid,
+    input logic      [IDX_W-1:0] i_ret_free_idx,
 
     // watched line, changed only in reset, and the allocation on it to follow
     input logic [LINE_AW-1:0] i_watch_line,
     input logic               i_mark
 );
 
-  logic      [  TRK_IDX_W-1:0]                alloc_idx;
-  logic                                       alloc_clear;
-  logic                                       rd_pick_valid;
-  logic      [  TRK_IDX_W-1:0]                rd_pick_idx;
-  logic                                       wr_pick_valid;
-  logic      [  TRK_IDX_W-1:0]                wr_pick_idx;
-  line_req_t [TRK_ENTRIES-1:0]                entry;
-  logic      [  TRK_CNT_W-1:0]                free;
-  logic      [  NUM_HOSTS-1:0][TRK_CNT_W-1:0] occ;
-  logic      [  NUM_HOSTS-1:0][          1:0] busy;
+  logic      [    IDX_W-1:0]            alloc_idx;
+  logic                                 alloc_clear;
+  logic                                 rd_pick_valid;
+  logic      [    IDX_W-1:0]            rd_pick_idx;
+  logic                                 wr_pick_valid;
+  logic      [    IDX_W-1:0]            wr_pick_idx;
+  line_req_t [  ENTRIES-1:0]            entry;
+  logic      [    CNT_W-1:0]            free;
+  logic      [NUM_HOSTS-1:0][CNT_W-1:0] occ;
+  logic      [NUM_HOSTS-1:0][      1:0] busy;
 
   clm_tracker #(
-      .NUM_HOSTS(NUM_HOSTS)
+      .NUM_HOSTS(NUM_HOSTS),
+      .ENTRIES  (ENTRIES)
   ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -64,14 +68,14 @@ module clm_tracker_props
   );
 
   // events as one-hot vectors
-  logic [TRK_ENTRIES-1:0] alloc_vec;
-  logic [TRK_ENTRIES-1:0] rd_take_vec;
-  logic [TRK_ENTRIES-1:0] wr_take_vec;
-  logic [TRK_ENTRIES-1:0] rd_done_vec;
-  logic [TRK_ENTRIES-1:0] wr_done_vec;
-  logic [TRK_ENTRIES-1:0] free_vec;
-  logic [TRK_ENTRIES-1:0] issue_vec;
-  logic [TRK_ENTRIES-1:0] complete_vec;
+  logic [ENTRIES-1:0] alloc_vec;
+  logic [ENTRIES-1:0] rd_take_vec;
+  logic [ENTRIES-1:0] wr_take_vec;
+  logic [ENTRIES-1:0] rd_done_vec;
+  logic [ENTRIES-1:0] wr_done_vec;
+  logic [ENTRIES-1:0] free_vec;
+  logic [ENTRIES-1:0] issue_vec;
+  logic [ENTRIES-1:0] complete_vec;
 
   always_comb begin
     alloc_vec   = '0;
@@ -92,16 +96,16 @@ module clm_tracker_props
   end
 
   // reference model of every entry
-  logic [TRK_ENTRIES-1:0]              model_valid_r;
-  logic [TRK_ENTRIES-1:0]              model_issued_r;
-  logic [TRK_ENTRIES-1:0]              model_done_r;
-  logic [TRK_ENTRIES-1:0]              model_write_r;
-  logic [TRK_ENTRIES-1:0]              model_watch_line_r;
-  logic [TRK_ENTRIES-1:0]              model_maint_r;
-  logic [TRK_ENTRIES-1:0]              model_epoch_r;
-  logic [TRK_ENTRIES-1:0][ HOST_W-1:0] model_host_r;
-  logic [TRK_ENTRIES-1:0][LINE_AW-1:0] model_line_r;
-  logic                                alloc_on_watch;
+  logic [ENTRIES-1:0]              model_valid_r;
+  logic [ENTRIES-1:0]              model_issued_r;
+  logic [ENTRIES-1:0]              model_done_r;
+  logic [ENTRIES-1:0]              model_write_r;
+  logic [ENTRIES-1:0]              model_watch_line_r;
+  logic [ENTRIES-1:0]              model_maint_r;
+  logic [ENTRIES-1:0]              model_epoch_r;
+  logic [ENTRIES-1:0][ HOST_W-1:0] model_host_r;
+  logic [ENTRIES-1:0][LINE_AW-1:0] model_line_r;
+  logic                            alloc_on_watch;
 
   assign alloc_on_watch = i_alloc.line_addr == i_watch_line;
 
@@ -114,7 +118,7 @@ module clm_tracker_props
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       if (alloc_vec[i]) begin
         model_issued_r[i]     <= i_alloc_issue;
         model_done_r[i]       <= 1'b0;
@@ -132,12 +136,12 @@ module clm_tracker_props
   end
 
   // accesses at memory: issued and not completed, a completion in this cycle counting as done
-  logic [TRK_ENTRIES-1:0] outstanding;
-  logic [TRK_ENTRIES-1:0] pending;
-  logic [TRK_ENTRIES-1:0] issue_on_watch;
-  logic                   issue_alloc_on_watch;
-  logic [            1:0] issues_on_watch;
-  logic                   line_single;
+  logic [ENTRIES-1:0] outstanding;
+  logic [ENTRIES-1:0] pending;
+  logic [ENTRIES-1:0] issue_on_watch;
+  logic               issue_alloc_on_watch;
+  logic [        1:0] issues_on_watch;
+  logic               line_single;
 
   always_comb begin
     outstanding = model_valid_r & model_issued_r & ~model_done_r & ~complete_vec;
@@ -151,15 +155,15 @@ module clm_tracker_props
   end
 
   // the marked allocation on the watched line and the older accesses it waits for
-  logic                        marked_r;
-  logic      [  TRK_IDX_W-1:0] marked_idx_r;
-  line_req_t                   marked_req_r;
-  logic      [TRK_ENTRIES-1:0] older_r;
-  logic                        mark_take;
-  logic                        marked_issue;
-  logic                        marked_free;
-  logic                        marked_waiting;
-  logic                        marked_ready;
+  logic                    marked_r;
+  logic      [  IDX_W-1:0] marked_idx_r;
+  line_req_t               marked_req_r;
+  logic      [ENTRIES-1:0] older_r;
+  logic                    mark_take;
+  logic                    marked_issue;
+  logic                    marked_free;
+  logic                    marked_waiting;
+  logic                    marked_ready;
 
   assign mark_take = i_alloc_valid && alloc_on_watch && i_mark && !marked_r;
   assign marked_issue = marked_r && issue_vec[marked_idx_r];
@@ -188,15 +192,15 @@ module clm_tracker_props
   end
 
   // counts kept by the model
-  logic [  TRK_CNT_W-1:0]                               model_in_use_r;
-  logic [  NUM_HOSTS-1:0][TRK_CNT_W-1:0]                model_occ_r;
-  logic [  NUM_HOSTS-1:0][          1:0][TRK_CNT_W-1:0] model_epoch_cnt_r;
-  logic [  TRK_CNT_W-1:0]                               model_free;
-  logic [  NUM_HOSTS-1:0][          1:0]                model_busy;
-  logic [TRK_ENTRIES-1:0]                               host_entry;
+  logic [    CNT_W-1:0]                       model_in_use_r;
+  logic [NUM_HOSTS-1:0][CNT_W-1:0]            model_occ_r;
+  logic [NUM_HOSTS-1:0][      1:0][CNT_W-1:0] model_epoch_cnt_r;
+  logic [    CNT_W-1:0]                       model_free;
+  logic [NUM_HOSTS-1:0][      1:0]            model_busy;
+  logic [  ENTRIES-1:0]                       host_entry;
 
   always_comb begin
-    for (int i = 0; i < TRK_ENTRIES; i++) host_entry[i] = model_valid_r[i] && !model_maint_r[i];
+    for (int i = 0; i < ENTRIES; i++) host_entry[i] = model_valid_r[i] && !model_maint_r[i];
   end
 
   always_ff @(posedge i_clk) begin
@@ -205,23 +209,23 @@ module clm_tracker_props
       model_occ_r       <= '0;
       model_epoch_cnt_r <= '0;
     end else begin
-      model_in_use_r <= model_in_use_r + TRK_CNT_W'(i_alloc_valid) - TRK_CNT_W'(i_wr_done_valid) -
-          TRK_CNT_W'(i_ret_free_valid);
+      model_in_use_r <= model_in_use_r + CNT_W'(i_alloc_valid) - CNT_W'(i_wr_done_valid) -
+          CNT_W'(i_ret_free_valid);
       for (int h = 0; h < NUM_HOSTS; h++) begin
         model_occ_r[h] <= model_occ_r[h] +
-            TRK_CNT_W'(i_alloc_valid && !i_alloc.maint && (i_alloc.host == HOST_W'(h))) -
-            TRK_CNT_W'(i_wr_done_valid && host_entry[i_wr_done_idx] &&
+            CNT_W'(i_alloc_valid && !i_alloc.maint && (i_alloc.host == HOST_W'(h))) -
+            CNT_W'(i_wr_done_valid && host_entry[i_wr_done_idx] &&
                        (model_host_r[i_wr_done_idx] == HOST_W'(h))) -
-            TRK_CNT_W'(i_ret_free_valid && host_entry[i_ret_free_idx] &&
+            CNT_W'(i_ret_free_valid && host_entry[i_ret_free_idx] &&
                        (model_host_r[i_ret_free_idx] == HOST_W'(h)));
         for (int e = 0; e < 2; e++) begin
           model_epoch_cnt_r[h][e] <= model_epoch_cnt_r[h][e] +
-              TRK_CNT_W'(i_alloc_valid && !i_alloc.maint && (i_alloc.host == HOST_W'(h)) &&
+              CNT_W'(i_alloc_valid && !i_alloc.maint && (i_alloc.host == HOST_W'(h)) &&
                          (i_alloc.epoch == e[0])) -
-              TRK_CNT_W'(i_wr_done_valid && host_entry[i_wr_done_idx] &&
+              CNT_W'(i_wr_done_valid && host_entry[i_wr_done_idx] &&
                          (model_host_r[i_wr_done_idx] == HOST_W'(h)) &&
                          (model_epoch_r[i_wr_done_idx] == e[0])) -
-              TRK_CNT_W'(i_ret_free_valid && host_entry[i_ret_free_idx] &&
+              CNT_W'(i_ret_free_valid && host_entry[i_ret_free_idx] &&
                          (model_host_r[i_ret_free_idx] == HOST_W'(h)) &&
                          (model_epoch_r[i_ret_free_idx] == e[0]));
         end
@@ -229,12 +233,59 @@ module clm_tracker_props
     end
   end
 
-  assign model_free = TRK_CNT_W'(TRK_ENTRIES) - model_in_use_r;
+  assign model_free = CNT_W'(ENTRIES) - model_in_use_r;
 
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
       for (int e = 0; e < 2; e++) model_busy[h][e] = (model_epoch_cnt_r[h][e] != '0);
     end
+  end
+
+  // allocation stays in the lowest IN_USE_MAX entries
+  localparam int WINDOW = (IN_USE_MAX < ENTRIES) ? IN_USE_MAX : ENTRIES;
+  localparam int WINDOW_IDX_W = (WINDOW > 1) ? $clog2(WINDOW) : 1;
+
+  // takes of the marked entry's kind given to other entries since its line cleared
+  logic             marked_clear;
+  logic             marked_passed;
+  logic [CNT_W-1:0] passes_r;
+
+  assign marked_clear = marked_waiting && (older_r == '0);
+  assign marked_passed = marked_req_r.write ? (i_wr_take && !wr_take_vec[marked_idx_r]) :
+      (i_rd_take && !rd_take_vec[marked_idx_r]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !marked_clear) begin
+      passes_r <= '0;
+    end else if (marked_passed && (passes_r != CNT_W'(ENTRIES))) begin
+      passes_r <= passes_r + 1'b1;
+    end
+  end
+
+  // entries in use from the round-robin pointer of its kind up to the marked entry
+  logic [ENTRIES-1:0] pick_mask;
+  logic [  CNT_W-1:0] pointer;
+  logic [  CNT_W-1:0] distance;
+  logic               lemma_pointer;
+
+  assign pick_mask = marked_req_r.write ? u_dut.u_wr_pick.mask_r : u_dut.u_rd_pick.mask_r;
+
+  always_comb begin
+    pointer = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (pick_mask[i]) pointer = CNT_W'(i);
+    end
+    distance = '0;
+    for (int i = 0; i < WINDOW; i++) begin
+      if ((CNT_W'(marked_idx_r) >= pointer) ? ((CNT_W'(i) >= pointer) &&
+                                               (CNT_W'(i) < CNT_W'(marked_idx_r))) :
+          ((CNT_W'(i) >= pointer) || (CNT_W'(i) < CNT_W'(marked_idx_r))))
+        distance = distance + 1'b1;
+    end
+    lemma_pointer = (((u_dut.u_rd_pick.mask_r << 1) & ~u_dut.u_rd_pick.mask_r) == '0) &&
+        (((u_dut.u_wr_pick.mask_r << 1) & ~u_dut.u_wr_pick.mask_r) == '0) &&
+        (!marked_clear || ((32'(marked_idx_r) < WINDOW) &&
+                           (32'(passes_r) + 32'(distance) <= WINDOW - 1)));
   end
 
   // inputs as last seen
@@ -243,13 +294,13 @@ module clm_tracker_props
   always_ff @(posedge i_clk) watch_line_r <= i_watch_line;
 
   // entry state seen from outside, for the induction lemmas
-  logic [TRK_ENTRIES-1:0] dut_valid;
-  logic [TRK_ENTRIES-1:0] dut_issued;
-  logic [TRK_ENTRIES-1:0] dut_done;
-  logic [TRK_ENTRIES-1:0] dut_wait;
-  logic [TRK_ENTRIES-1:0] dut_youngest;
-  logic                   lemma_state;
-  logic                   lemma_payload;
+  logic [ENTRIES-1:0] dut_valid;
+  logic [ENTRIES-1:0] dut_issued;
+  logic [ENTRIES-1:0] dut_done;
+  logic [ENTRIES-1:0] dut_wait;
+  logic [ENTRIES-1:0] dut_youngest;
+  logic               lemma_state;
+  logic               lemma_payload;
 
   assign dut_valid = u_dut.valid_r;
   assign dut_issued = u_dut.issued_r;
@@ -269,7 +320,7 @@ module clm_tracker_props
 
   always_comb begin
     lemma_payload = 1'b1;
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       if (model_valid_r[i] && ((entry[i].maint != model_maint_r[i]) ||
                                (entry[i].write != model_write_r[i]) ||
                                (entry[i].host != model_host_r[i]) ||
@@ -279,18 +330,16 @@ module clm_tracker_props
     end
   end
 
-  // allocation stays in the lowest IN_USE_MAX entries
-  localparam int WINDOW = (IN_USE_MAX < TRK_ENTRIES) ? IN_USE_MAX : TRK_ENTRIES;
-  localparam int WINDOW_IDX_W = (WINDOW > 1) ? $clog2(WINDOW) : 1;
+  localparam int LEMMA_ENTRIES = 16;
 
   logic lemma_window;
   logic lemma_order;
 
   // the lemmas quantify over pairs and triples of entries, so they are built for a window only
-  if (WINDOW < TRK_ENTRIES) begin : g_window
-    logic [TRK_CNT_W-1:0]                               window_in_use;
-    logic [NUM_HOSTS-1:0][TRK_CNT_W-1:0]                window_occ;
-    logic [NUM_HOSTS-1:0][          1:0][TRK_CNT_W-1:0] window_epoch_cnt;
+  if (WINDOW <= LEMMA_ENTRIES) begin : g_window
+    logic [    CNT_W-1:0]                       window_in_use;
+    logic [NUM_HOSTS-1:0][CNT_W-1:0]            window_occ;
+    logic [NUM_HOSTS-1:0][      1:0][CNT_W-1:0] window_epoch_cnt;
 
     // the tracker's counts against its own entries
     always_comb begin
@@ -298,7 +347,7 @@ module clm_tracker_props
       window_occ       = '0;
       window_epoch_cnt = '0;
       for (int i = 0; i < WINDOW; i++) begin
-        window_in_use = window_in_use + TRK_CNT_W'(dut_valid[i]);
+        window_in_use = window_in_use + CNT_W'(dut_valid[i]);
         for (int h = 0; h < NUM_HOSTS; h++) begin
           if (dut_valid[i] && !entry[i].maint && (entry[i].host == HOST_W'(h))) begin
             window_occ[h] = window_occ[h] + 1'b1;
@@ -307,7 +356,7 @@ module clm_tracker_props
         end
       end
       lemma_window = ((dut_valid >> WINDOW) == '0) &&
-          (window_in_use == TRK_CNT_W'(TRK_ENTRIES) - free) && (window_occ == occ) &&
+          (window_in_use == CNT_W'(ENTRIES) - free) && (window_occ == occ) &&
           (window_epoch_cnt == u_dut.epoch_cnt_r) && (32'(model_in_use_r) <= IN_USE_MAX);
     end
 
@@ -329,7 +378,7 @@ module clm_tracker_props
       lemma_order = 1'b1;
       for (int i = 0; i < WINDOW; i++) begin
         logic same_younger;
-        logic [TRK_IDX_W-1:0] pred;
+        logic [IDX_W-1:0] pred;
         same_younger = 1'b0;
         pred = u_dut.pred_r[i];
         if (model_valid_r[i]) begin
@@ -357,7 +406,7 @@ module clm_tracker_props
             if (older_m_r[j][i] && !u_dut.wait_r[i] && !model_done_r[j]) lemma_order = 1'b0;
             // a waiting entry waits on the youngest of its older entries
             if (u_dut.wait_r[i] && older_m_r[j][i] && (32'(pred) < WINDOW) &&
-                (TRK_IDX_W'(j) != pred) && !older_m_r[j][pred[WINDOW_IDX_W-1:0]])
+                (IDX_W'(j) != pred) && !older_m_r[j][pred[WINDOW_IDX_W-1:0]])
               lemma_order = 1'b0;
           end
         end
@@ -445,7 +494,13 @@ module clm_tracker_props
   f_unblocked_offered :
   assert property (@(posedge i_clk) !i_rst_n || !marked_waiting || (older_r != '0) || marked_ready);
 
+  // progress: once its line is clear, at most WINDOW - 1 takes go to other entries before its own
+  f_take_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !marked_clear || (32'(passes_r) <= WINDOW - 1));
+
   // induction lemmas
+  f_lemma_pointer :
+  assert property (@(posedge i_clk) !i_rst_n || lemma_pointer);
   f_lemma_state :
   assert property (@(posedge i_clk) !i_rst_n || lemma_state);
   f_lemma_payload :
@@ -503,6 +558,11 @@ module clm_tracker_props
   a_unblocked_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    marked_waiting && (older_r == '0) |-> marked_ready);
+  a_take_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   marked_clear |-> 32'(passes_r) <= WINDOW - 1);
+  a_lemma_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_pointer);
   a_lemma_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_state);
   a_lemma_payload :

@@ -41,7 +41,10 @@ run_task() {
   local job=$1 task=$2 log start rc=0 result kind depth
   log=$out/${job}_${task}.log
   start=$SECONDS
-  (cd "$here" && timeout -k 10 "$limit" sby -f --prefix "$out/$job" "$job.sby" "$task") > "$log" 2>&1 || rc=$?
+  # one folder per task, because sby keeps a status database per prefix and tasks of
+  # one job that start together can fail to lock it
+  (cd "$here" && timeout -k 10 "$limit" sby -f --prefix "$out/$job.$task/$job" "$job.sby" "$task") \
+    > "$log" 2>&1 || rc=$?
   if [[ $rc -eq 124 || $rc -eq 137 ]]; then
     result=TIMEOUT
   elif grep -q 'DONE (PASS, rc=0)' "$log"; then

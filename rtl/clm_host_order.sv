@@ -1,38 +1,41 @@
 module clm_host_order
   import clm_pkg::*;
-(
+#(
+    parameter  int ENTRIES = TAGS,
+    localparam int IDX_W   = $clog2(ENTRIES)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // new request, in arrival order
     input logic                i_alloc_valid,
-    input logic [   TAG_W-1:0] i_alloc_tag,
+    input logic [   IDX_W-1:0] i_alloc_tag,
     input logic [AXI_ID_W-1:0] i_alloc_id,
 
     // response finished
     input logic             i_release_valid,
-    input logic [TAG_W-1:0] i_release_tag,
+    input logic [IDX_W-1:0] i_release_tag,
 
-    output logic [TAGS-1:0]               o_active,
-    output logic [TAGS-1:0]               o_head,
-    output logic [TAGS-1:0][AXI_ID_W-1:0] o_id
+    output logic [ENTRIES-1:0]               o_active,
+    output logic [ENTRIES-1:0]               o_head,
+    output logic [ENTRIES-1:0][AXI_ID_W-1:0] o_id
 );
 
-  logic [ TAGS-1:0]               active_r;
-  logic [ TAGS-1:0]               head_r;
-  logic [ TAGS-1:0]               tail_r;
-  logic [ TAGS-1:0]               has_next_r;
-  logic [ TAGS-1:0][   TAG_W-1:0] next_r;
-  logic [ TAGS-1:0][AXI_ID_W-1:0] id_r;
+  logic [ENTRIES-1:0]               active_r;
+  logic [ENTRIES-1:0]               head_r;
+  logic [ENTRIES-1:0]               tail_r;
+  logic [ENTRIES-1:0]               has_next_r;
+  logic [ENTRIES-1:0][   IDX_W-1:0] next_r;
+  logic [ENTRIES-1:0][AXI_ID_W-1:0] id_r;
 
   // youngest request of the same id
-  logic [ TAGS-1:0]               release_mask;
-  logic [ TAGS-1:0]               alloc_mask;
-  logic [ TAGS-1:0]               id_match;
-  logic [ TAGS-1:0]               pred_match;
-  logic                           pred_valid;
-  logic [TAG_W-1:0]               pred_tag;
-  logic [ TAGS-1:0]               promote;
+  logic [ENTRIES-1:0]               release_mask;
+  logic [ENTRIES-1:0]               alloc_mask;
+  logic [ENTRIES-1:0]               id_match;
+  logic [ENTRIES-1:0]               pred_match;
+  logic                             pred_valid;
+  logic [  IDX_W-1:0]               pred_tag;
+  logic [ENTRIES-1:0]               promote;
 
   always_comb begin
     release_mask = '0;
@@ -40,7 +43,7 @@ module clm_host_order
     alloc_mask = '0;
     if (i_alloc_valid) alloc_mask[i_alloc_tag] = 1'b1;
 
-    for (int t = 0; t < TAGS; t++) begin
+    for (int t = 0; t < ENTRIES; t++) begin
       id_match[t] = (id_r[t] == i_alloc_id);
     end
 
@@ -48,8 +51,8 @@ module clm_host_order
     pred_match = active_r & tail_r & id_match & ~release_mask;
     pred_valid = i_alloc_valid && (pred_match != '0);
     pred_tag   = '0;
-    for (int t = 0; t < TAGS; t++) begin
-      if (pred_match[t]) pred_tag = TAG_W'(t);
+    for (int t = 0; t < ENTRIES; t++) begin
+      if (pred_match[t]) pred_tag = IDX_W'(t);
     end
 
     promote = '0;
@@ -66,9 +69,9 @@ module clm_host_order
     end else begin
       active_r <= (active_r & ~release_mask) | alloc_mask;
       head_r <= (head_r & ~release_mask) | promote | (pred_valid ? '0 : alloc_mask);
-      tail_r <= (tail_r & ~release_mask & ~(pred_valid ? (TAGS'(1) << pred_tag) : '0)) | alloc_mask;
+      tail_r <= (tail_r & ~release_mask & ~(pred_valid ? (ENTRIES'(1) << pred_tag) : '0)) | alloc_mask;
       has_next_r <= (has_next_r & ~release_mask & ~alloc_mask) |
-          (pred_valid ? (TAGS'(1) << pred_tag) : '0);
+          (pred_valid ? (ENTRIES'(1) << pred_tag) : '0);
     end
   end
 

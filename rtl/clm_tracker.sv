@@ -1,104 +1,107 @@
 module clm_tracker
   import clm_pkg::*;
 #(
-    parameter int NUM_HOSTS = 16
+    parameter  int NUM_HOSTS = 16,
+    parameter  int ENTRIES   = TRK_ENTRIES,
+    localparam int IDX_W     = $clog2(ENTRIES),
+    localparam int CNT_W     = $clog2(ENTRIES + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // admission
-    input  logic                      i_alloc_valid,
-    input  line_req_t                 i_alloc,
-    output logic      [TRK_IDX_W-1:0] o_alloc_idx,
-    output logic                      o_alloc_clear,
-    input  logic                      i_alloc_issue,
+    input  logic                  i_alloc_valid,
+    input  line_req_t             i_alloc,
+    output logic      [IDX_W-1:0] o_alloc_idx,
+    output logic                  o_alloc_clear,
+    input  logic                  i_alloc_issue,
 
     // issue
-    output logic                 o_rd_pick_valid,
-    output logic [TRK_IDX_W-1:0] o_rd_pick_idx,
-    input  logic                 i_rd_take,
-    output logic                 o_wr_pick_valid,
-    output logic [TRK_IDX_W-1:0] o_wr_pick_idx,
-    input  logic                 i_wr_take,
+    output logic             o_rd_pick_valid,
+    output logic [IDX_W-1:0] o_rd_pick_idx,
+    input  logic             i_rd_take,
+    output logic             o_wr_pick_valid,
+    output logic [IDX_W-1:0] o_wr_pick_idx,
+    input  logic             i_wr_take,
 
     // completion
-    input logic                 i_rd_done_valid,
-    input logic [TRK_IDX_W-1:0] i_rd_done_idx,
-    input logic                 i_wr_done_valid,
-    input logic [TRK_IDX_W-1:0] i_wr_done_idx,
-    input logic                 i_ret_free_valid,
-    input logic [TRK_IDX_W-1:0] i_ret_free_idx,
+    input logic             i_rd_done_valid,
+    input logic [IDX_W-1:0] i_rd_done_idx,
+    input logic             i_wr_done_valid,
+    input logic [IDX_W-1:0] i_wr_done_idx,
+    input logic             i_ret_free_valid,
+    input logic [IDX_W-1:0] i_ret_free_idx,
 
     // entry contents
-    output line_req_t [TRK_ENTRIES-1:0] o_entry,
+    output line_req_t [ENTRIES-1:0] o_entry,
 
     // occupancy
-    output logic [TRK_CNT_W-1:0]                o_free,
-    output logic [NUM_HOSTS-1:0][TRK_CNT_W-1:0] o_occ,
-    output logic [NUM_HOSTS-1:0][          1:0] o_busy
+    output logic [    CNT_W-1:0]            o_free,
+    output logic [NUM_HOSTS-1:0][CNT_W-1:0] o_occ,
+    output logic [NUM_HOSTS-1:0][      1:0] o_busy
 );
 
   localparam int EPOCHS = 2;
 
   // entry state
-  logic      [TRK_ENTRIES-1:0]                               valid_r;
-  logic      [TRK_ENTRIES-1:0]                               youngest_r;
-  logic      [TRK_ENTRIES-1:0]                               wait_r;
-  logic      [TRK_ENTRIES-1:0]                               issued_r;
-  logic      [TRK_ENTRIES-1:0]                               done_r;
-  logic      [TRK_ENTRIES-1:0][TRK_IDX_W-1:0]                pred_r;
-  line_req_t [TRK_ENTRIES-1:0]                               entry_r;
+  logic      [  ENTRIES-1:0]                        valid_r;
+  logic      [  ENTRIES-1:0]                        youngest_r;
+  logic      [  ENTRIES-1:0]                        wait_r;
+  logic      [  ENTRIES-1:0]                        issued_r;
+  logic      [  ENTRIES-1:0]                        done_r;
+  logic      [  ENTRIES-1:0][ IDX_W-1:0]            pred_r;
+  line_req_t [  ENTRIES-1:0]                        entry_r;
 
-  logic      [TRK_ENTRIES-1:0]                               valid_nxt;
-  logic      [TRK_ENTRIES-1:0]                               youngest_nxt;
-  logic      [TRK_ENTRIES-1:0]                               wait_nxt;
-  logic      [TRK_ENTRIES-1:0]                               issued_nxt;
-  logic      [TRK_ENTRIES-1:0]                               done_nxt;
+  logic      [  ENTRIES-1:0]                        valid_nxt;
+  logic      [  ENTRIES-1:0]                        youngest_nxt;
+  logic      [  ENTRIES-1:0]                        wait_nxt;
+  logic      [  ENTRIES-1:0]                        issued_nxt;
+  logic      [  ENTRIES-1:0]                        done_nxt;
 
   // occupancy state
-  logic      [  TRK_CNT_W-1:0]                               free_r;
-  logic      [  TRK_CNT_W-1:0]                               free_nxt;
-  logic      [  NUM_HOSTS-1:0][TRK_CNT_W-1:0]                occ_r;
-  logic      [  NUM_HOSTS-1:0][TRK_CNT_W-1:0]                occ_nxt;
-  logic      [  NUM_HOSTS-1:0][   EPOCHS-1:0][TRK_CNT_W-1:0] epoch_cnt_r;
-  logic      [  NUM_HOSTS-1:0][   EPOCHS-1:0][TRK_CNT_W-1:0] epoch_cnt_nxt;
-  logic      [  NUM_HOSTS-1:0][   EPOCHS-1:0]                busy_r;
-  logic      [  NUM_HOSTS-1:0][   EPOCHS-1:0]                busy_nxt;
+  logic      [    CNT_W-1:0]                        free_r;
+  logic      [    CNT_W-1:0]                        free_nxt;
+  logic      [NUM_HOSTS-1:0][ CNT_W-1:0]            occ_r;
+  logic      [NUM_HOSTS-1:0][ CNT_W-1:0]            occ_nxt;
+  logic      [NUM_HOSTS-1:0][EPOCHS-1:0][CNT_W-1:0] epoch_cnt_r;
+  logic      [NUM_HOSTS-1:0][EPOCHS-1:0][CNT_W-1:0] epoch_cnt_nxt;
+  logic      [NUM_HOSTS-1:0][EPOCHS-1:0]            busy_r;
+  logic      [NUM_HOSTS-1:0][EPOCHS-1:0]            busy_nxt;
 
   // events as one-hot vectors
-  logic      [TRK_ENTRIES-1:0]                               alloc_vec;
-  logic      [TRK_ENTRIES-1:0]                               rd_done_vec;
-  logic      [TRK_ENTRIES-1:0]                               wr_done_vec;
-  logic      [TRK_ENTRIES-1:0]                               ret_free_vec;
-  logic      [TRK_ENTRIES-1:0]                               free_vec;
-  logic      [TRK_ENTRIES-1:0]                               rd_take_vec;
-  logic      [TRK_ENTRIES-1:0]                               wr_take_vec;
-  logic      [TRK_ENTRIES-1:0]                               wake_vec;
+  logic      [  ENTRIES-1:0]                        alloc_vec;
+  logic      [  ENTRIES-1:0]                        rd_done_vec;
+  logic      [  ENTRIES-1:0]                        wr_done_vec;
+  logic      [  ENTRIES-1:0]                        ret_free_vec;
+  logic      [  ENTRIES-1:0]                        free_vec;
+  logic      [  ENTRIES-1:0]                        rd_take_vec;
+  logic      [  ENTRIES-1:0]                        wr_take_vec;
+  logic      [  ENTRIES-1:0]                        wake_vec;
 
   // hazard cam
-  logic      [TRK_ENTRIES-1:0]                               line_match;
-  logic                                                      line_hit;
-  logic      [  TRK_IDX_W-1:0]                               pred_idx;
-  logic                                                      pred_done;
-  logic                                                      alloc_wait;
+  logic      [  ENTRIES-1:0]                        line_match;
+  logic                                             line_hit;
+  logic      [    IDX_W-1:0]                        pred_idx;
+  logic                                             pred_done;
+  logic                                             alloc_wait;
 
   // issue candidates
-  logic      [TRK_ENTRIES-1:0]                               rd_ready;
-  logic      [TRK_ENTRIES-1:0]                               wr_ready;
-  logic      [TRK_ENTRIES-1:0]                               rd_grant;
-  logic      [TRK_ENTRIES-1:0]                               wr_grant;
+  logic      [  ENTRIES-1:0]                        rd_ready;
+  logic      [  ENTRIES-1:0]                        wr_ready;
+  logic      [  ENTRIES-1:0]                        rd_grant;
+  logic      [  ENTRIES-1:0]                        wr_grant;
 
   // lowest free entry
   always_comb begin
     o_alloc_idx = '0;
-    for (int i = TRK_ENTRIES - 1; i >= 0; i--) begin
-      if (!valid_r[i]) o_alloc_idx = TRK_IDX_W'(i);
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (!valid_r[i]) o_alloc_idx = IDX_W'(i);
     end
   end
 
   // hazard cam against the youngest entry of every line
   always_comb begin
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       line_match[i] = youngest_r[i] && (entry_r[i].line_addr == i_alloc.line_addr);
     end
   end
@@ -107,8 +110,8 @@ module clm_tracker
 
   always_comb begin
     pred_idx = '0;
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
-      if (line_match[i]) pred_idx = pred_idx | TRK_IDX_W'(i);
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (line_match[i]) pred_idx = pred_idx | IDX_W'(i);
     end
   end
 
@@ -119,11 +122,11 @@ module clm_tracker
 
   // event decode
   always_comb begin
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
-      alloc_vec[i] = i_alloc_valid && (o_alloc_idx == TRK_IDX_W'(i));
-      rd_done_vec[i] = i_rd_done_valid && (i_rd_done_idx == TRK_IDX_W'(i));
-      wr_done_vec[i] = i_wr_done_valid && (i_wr_done_idx == TRK_IDX_W'(i));
-      ret_free_vec[i] = i_ret_free_valid && (i_ret_free_idx == TRK_IDX_W'(i));
+    for (int i = 0; i < ENTRIES; i++) begin
+      alloc_vec[i] = i_alloc_valid && (o_alloc_idx == IDX_W'(i));
+      rd_done_vec[i] = i_rd_done_valid && (i_rd_done_idx == IDX_W'(i));
+      wr_done_vec[i] = i_wr_done_valid && (i_wr_done_idx == IDX_W'(i));
+      ret_free_vec[i] = i_ret_free_valid && (i_ret_free_idx == IDX_W'(i));
       rd_take_vec[i] = i_rd_take && rd_grant[i];
       wr_take_vec[i] = i_wr_take && wr_grant[i];
       wake_vec[i] = (i_rd_done_valid && (pred_r[i] == i_rd_done_idx)) ||
@@ -135,7 +138,7 @@ module clm_tracker
 
   // entry next state
   always_comb begin
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       valid_nxt[i] = (valid_r[i] && !free_vec[i]) || alloc_vec[i];
       youngest_nxt[i] = (youngest_r[i] && !free_vec[i] && !(i_alloc_valid && line_match[i])) ||
           alloc_vec[i];
@@ -164,7 +167,7 @@ module clm_tracker
 
   // entry payload, meaningful only while valid
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       if (alloc_vec[i]) begin
         entry_r[i] <= i_alloc;
         pred_r[i]  <= pred_idx;
@@ -174,14 +177,14 @@ module clm_tracker
 
   // issue picks
   always_comb begin
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       rd_ready[i] = valid_r[i] && !wait_r[i] && !issued_r[i] && !entry_r[i].write;
       wr_ready[i] = valid_r[i] && !wait_r[i] && !issued_r[i] && entry_r[i].write;
     end
   end
 
   clm_rr_arb #(
-      .N(TRK_ENTRIES)
+      .N(ENTRIES)
   ) u_rd_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -193,7 +196,7 @@ module clm_tracker
   );
 
   clm_rr_arb #(
-      .N(TRK_ENTRIES)
+      .N(ENTRIES)
   ) u_wr_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -227,8 +230,8 @@ module clm_tracker
   assign wr_done_counted = i_wr_done_valid && !wr_done_maint;
   assign ret_free_counted = i_ret_free_valid && !ret_free_maint;
 
-  assign free_nxt = free_r - TRK_CNT_W'(i_alloc_valid) + TRK_CNT_W'(i_wr_done_valid) +
-      TRK_CNT_W'(i_ret_free_valid);
+  assign free_nxt = free_r - CNT_W'(i_alloc_valid) + CNT_W'(i_wr_done_valid) +
+      CNT_W'(i_ret_free_valid);
 
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -238,8 +241,7 @@ module clm_tracker
       alloc_here = alloc_counted && (i_alloc.host == HOST_W'(h));
       wr_done_here = wr_done_counted && (wr_done_host == HOST_W'(h));
       ret_free_here = ret_free_counted && (ret_free_host == HOST_W'(h));
-      occ_nxt[h] = occ_r[h] + TRK_CNT_W'(alloc_here) - TRK_CNT_W'(wr_done_here) -
-          TRK_CNT_W'(ret_free_here);
+      occ_nxt[h] = occ_r[h] + CNT_W'(alloc_here) - CNT_W'(wr_done_here) - CNT_W'(ret_free_here);
 
       for (int e = 0; e < EPOCHS; e++) begin
         logic alloc_in_epoch;
@@ -248,8 +250,8 @@ module clm_tracker
         alloc_in_epoch = alloc_here && (i_alloc.epoch == e[0]);
         wr_done_in_epoch = wr_done_here && (wr_done_epoch == e[0]);
         ret_free_in_epoch = ret_free_here && (ret_free_epoch == e[0]);
-        epoch_cnt_nxt[h][e] = epoch_cnt_r[h][e] + TRK_CNT_W'(alloc_in_epoch) -
-            TRK_CNT_W'(wr_done_in_epoch) - TRK_CNT_W'(ret_free_in_epoch);
+        epoch_cnt_nxt[h][e] = epoch_cnt_r[h][e] + CNT_W'(alloc_in_epoch) -
+            CNT_W'(wr_done_in_epoch) - CNT_W'(ret_free_in_epoch);
         busy_nxt[h][e] = (epoch_cnt_nxt[h][e] != '0);
       end
     end
@@ -257,7 +259,7 @@ module clm_tracker
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_r      <= TRK_CNT_W'(TRK_ENTRIES);
+      free_r      <= CNT_W'(ENTRIES);
       occ_r       <= '0;
       epoch_cnt_r <= '0;
       busy_r      <= '0;
@@ -275,16 +277,16 @@ module clm_tracker
 
 `ifndef SYNTHESIS
   // reference counts rebuilt from the entries
-  logic [TRK_CNT_W-1:0] check_free;
-  logic [NUM_HOSTS-1:0][TRK_CNT_W-1:0] check_occ;
-  logic [NUM_HOSTS-1:0][EPOCHS-1:0][TRK_CNT_W-1:0] check_epoch_cnt;
+  logic [CNT_W-1:0] check_free;
+  logic [NUM_HOSTS-1:0][CNT_W-1:0] check_occ;
+  logic [NUM_HOSTS-1:0][EPOCHS-1:0][CNT_W-1:0] check_epoch_cnt;
   logic issue_conflict;
 
   always_comb begin
-    check_free = TRK_CNT_W'(TRK_ENTRIES);
+    check_free = CNT_W'(ENTRIES);
     check_occ = '0;
     check_epoch_cnt = '0;
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       if (valid_r[i]) begin
         check_free = check_free - 1'b1;
         if (!entry_r[i].maint && (32'(entry_r[i].host) < NUM_HOSTS)) begin
@@ -310,7 +312,7 @@ module clm_tracker
   always_comb begin
     issue_conflict = 1'b0;
     for (int k = 0; k < ISSUE_PORTS; k++) begin
-      for (int j = 0; j < TRK_ENTRIES; j++) begin
+      for (int j = 0; j < ENTRIES; j++) begin
         if (issue_valid[k] && valid_r[j] && issued_r[j] && !done_r[j] &&
             !(rd_done_vec[j] || wr_done_vec[j]) && (entry_r[j].line_addr == issue_line[k])) begin
           issue_conflict = 1'b1;

@@ -50,6 +50,7 @@ module clm_tracker_props_tb;
   int cycle;
   int marked_issues;
   int waits;
+  int most_passes;
 
   // one entry among those that meet the condition, or none
   function automatic int pick(input logic [TRK_ENTRIES-1:0] eligible);
@@ -57,6 +58,11 @@ module clm_tracker_props_tb;
     for (int i = 0; i < TRK_ENTRIES; i++) if (eligible[i]) found.push_back(i);
     if (found.size() == 0) return -1;
     return found[$urandom_range(found.size()-1)];
+  endfunction
+
+  // memory slow in every other phase, so that entries on many lines queue for the pickers
+  function automatic bit slow_phase();
+    return (cycle / 2000) % 2 == 1;
   endfunction
 
   // admission on a few lines so that hazards are common
@@ -67,15 +73,18 @@ module clm_tracker_props_tb;
     alloc.maint = ($urandom_range(9) == 0);
     alloc.host = HOST_W'($urandom_range(NUM_HOSTS - 1));
     alloc.line_addr = ($urandom_range(2) == 0) ? watch_line : LINE_AW'($urandom_range(3));
+    if (slow_phase() && ($urandom_range(3) != 0)) alloc.line_addr = LINE_AW'($urandom_range(63));
     mark = ($urandom_range(3) == 0);
   endtask
 
   // issue and memory, from the model's view of the entries
   task automatic drive_rest();
     int idx;
-    alloc_issue = alloc_valid && u_props.alloc_clear && ($urandom_range(99) < 60);
-    rd_take = u_props.rd_pick_valid && ($urandom_range(99) < 60);
-    wr_take = u_props.wr_pick_valid && ($urandom_range(99) < 60);
+    int take_rate;
+    take_rate = slow_phase() ? 10 : 60;
+    alloc_issue = alloc_valid && u_props.alloc_clear && ($urandom_range(99) < take_rate);
+    rd_take = u_props.rd_pick_valid && ($urandom_range(99) < take_rate);
+    wr_take = u_props.wr_pick_valid && ($urandom_range(99) < take_rate);
     idx = pick(u_props.model_valid_r & u_props.model_issued_r & ~u_props.model_done_r &
                ~u_props.model_write_r);
     rd_done_valid = (idx >= 0) && ($urandom_range(99) < 50);
@@ -88,6 +97,7 @@ module clm_tracker_props_tb;
     ret_free_idx = TRK_IDX_W'((idx >= 0) ? idx : $urandom);
     if (u_props.marked_issue) marked_issues++;
     if (alloc_valid && !u_props.alloc_clear) waits++;
+    if (32'(u_props.passes_r) > most_passes) most_passes = 32'(u_props.passes_r);
   endtask
 
   task automatic idle();
@@ -103,6 +113,7 @@ module clm_tracker_props_tb;
   initial begin
     marked_issues = 0;
     waits = 0;
+    most_passes = 0;
     idle();
     alloc = '0;
     mark = 1'b0;
@@ -126,15 +137,17 @@ module clm_tracker_props_tb;
       #1;
     end
 
-    if (marked_issues < 100 || waits < 1000)
+    if (marked_issues < 100 || waits < 1000 || most_passes < 8)
       $fatal(
           1,
-          "FAIL clm_tracker_props_tb: stimulus too weak (%0d marked issues, %0d hazards)",
+          "FAIL clm_tracker_props_tb: stimulus too weak (%0d marked issues, %0d hazards, %0d passes)",
           marked_issues,
-          waits
+          waits,
+          most_passes
       );
-    $display("clm_tracker_props_tb: %0d marked entries issued, %0d admissions behind a hazard",
-             marked_issues, waits);
+    $display(
+        "clm_tracker_props_tb: %0d marked entries issued, %0d admissions behind a hazard, %0d passes",
+        marked_issues, waits, most_passes);
     $display("PASS clm_tracker_props_tb");
     $finish;
   end

@@ -1,0 +1,5 @@
+rtl/clm_pkg.sv
+rtl/clm_maint_walker.sv
+rtl/clm_maint.sv
+formal/clm_maint_props.sv
+dv/unit/clm_maint_props_tb.sv
