@@ -332,12 +332,20 @@ admitted. A request answered without memory access carries level 0.
 Backpressure
 ~~~~~~~~~~~~
 
-A host port accepts at most one AR or AW a cycle, choosing round-robin when
-both are valid. It accepts no AR or AW while its token bucket is negative,
-while the host is down, before initialization completes, or while it lacks a
-request tag (64 for reads and 64 for writes) or a reorder-buffer or
-write-buffer line for each line of the request (64 each). W beats are accepted
-in AW order.
+The AR and AW channels of a host port each end in a two-entry input register.
+ARREADY and AWREADY are high while the channel's input register has room,
+except while the token bucket is negative, while the host is down or before
+initialization completes. They do not depend on the AR, AW or W signals of the
+same cycle.
+
+A request leaves its input register when it is given a request tag (64 for
+reads and 64 for writes) and a reorder-buffer or write-buffer line for each
+line of the request (64 each). The port allocates at most one request a cycle,
+alternating between reads and writes when both wait, and allocates nothing
+while the token bucket is negative. A host can therefore have up to 66 reads
+and 66 writes outstanding, two of each waiting in the input register without a
+tag. W beats are accepted in AW order, from the cycle after their AW is
+allocated.
 
 Memory transactions
 -------------------
@@ -351,9 +359,16 @@ data.
 The block holds RREADY and BREADY high. An R beat with RUSER set (poison), or
 with RRESP other than OKAY, gives SLVERR on that line's beats at the host and a
 log entry. A B with BRESP other than OKAY gives a log entry, because the host's
-B has already been sent. Any R or B whose ID has no outstanding line is
-accepted and discarded. Such a response can only come from a transfer issued
-before a reset of the block.
+B has already been sent.
+
+A line is outstanding at its DRAM controller from the cycle after its AR
+handshake, or after the later of its AW and W handshakes, up to and including
+the cycle of its R or B handshake. An R whose ID has no read outstanding, or a
+B whose ID has no write outstanding, is accepted, discarded and logged as a
+memory error (see Error log). Its RRESP, RUSER or BRESP is ignored. A
+controller that is reset with the block never sends such a response. A late
+response from before a reset whose ID already holds a new line of its kind
+cannot be told apart from that line's response, and is taken as it.
 
 At most one access per line is outstanding at a DRAM controller. Accesses to a
 line are issued in their admission order, and each is issued only after the one
@@ -904,13 +919,14 @@ holding one event loses each further event of those sources. READ_LOG returns an
      - type: 0 decode error, 1 isolation violation, 2 poison, 3 memory error
    * - RESP_DATA0
      - [7:4]
-     - host
+     - host (0 for a response without a line)
    * - RESP_DATA0
      - [10:8]
      - memory port (0 for host events)
    * - RESP_DATA0
      - [23:16]
-     - AXI ID for host events; the host port's request tag for memory events
+     - AXI ID for host events; the host port's request tag for memory events;
+       RID or BID for a response without a line
    * - RESP_DATA1
      - [31:0]
      - address bits 31 to 0
@@ -922,7 +938,11 @@ holding one event loses each further event of those sources. READ_LOG returns an
      - timestamp: the cycle of the event, counted from reset, wrapping
 
 The address is the request's host address for host events and the line's
-port-local byte address for memory events.
+port-local byte address for memory events. A response without a line, an R or
+B whose ID has no outstanding line of its kind, is logged as a memory error of
+its memory port with the address all ones (0xF_FFFF_FFFF_FFFF), which no line
+address takes. Such an R is logged by the read side and such a B by the write
+side.
 
 Errors
 ~~~~~~
@@ -951,6 +971,9 @@ Errors
    * - DRAM error response on a write
      - none, B already sent
      - memory error
+   * - R or B whose ID has no outstanding line of its kind
+     - none, the response is discarded
+     - memory error
    * - request while the host is down
      - not accepted
      - none
@@ -967,18 +990,28 @@ and the ownership table in banks, within 2,048 cycles in the large build.
 STATUS.INIT_DONE then rises.
 
 Host ports hold AWREADY, WREADY and ARREADY low during reset and until
-initialization completes. Memory ports drive no VALID during reset and hold
-RREADY and BREADY high. The APB mailbox accepts accesses from the first cycle
-after reset, and commands wait in the queue until initialization completes. The
-first access accepted at a host port after reset sees no window enabled and is
-answered DECERR, unless the windows and the map were programmed after the
-reset.
+initialization completes. Memory ports hold RREADY and BREADY high throughout,
+reset included. Their ARVALID, AWVALID and WVALID come from registers that the
+reset clears, so up to the first rising edge that samples ``i_rst_n`` low they
+still show the state from before the reset, and an AR, AW or W handshake can
+complete on that edge. From the cycle after that edge the memory ports drive no
+VALID until lines are admitted after initialization. An R or B that arrives
+while ``i_rst_n`` is low is discarded and not logged. The APB mailbox accepts
+accesses from the first cycle after reset, and commands wait in the queue until
+initialization completes. The first access accepted at a host port after reset
+sees no window enabled and is answered DECERR, unless the windows and the map
+were programmed after the reset.
 
-A reset of the block alone, while hosts and DRAM controllers keep running,
-loses every transaction in flight: host requests get no response and must be
-abandoned by their masters, memory responses to transfers issued before the
-reset are accepted and discarded, and a DRAM write issued before the reset may
-or may not have been performed. DRAM contents are otherwise kept.
+A reset of the block alone loses every transaction in flight. Host requests get
+no response and must be abandoned by their masters. The DRAM controllers must
+be reset with the block, so that no response to a transfer issued before the
+reset arrives after it. A transfer whose handshake completes on the first edge
+of the reset counts as issued before it. The block sends the AW and the W of a
+line independently, so when the reset comes a memory port may have sent the AW
+of one line without its W, or the W without its AW, for at most one line per
+port. The controller must discard such a half-sent write with its own reset and
+never pair it with a transfer sent after the reset. A write whose AW and W were
+both sent may or may not have been performed. DRAM contents are otherwise kept.
 
 Latency
 -------
@@ -991,7 +1024,7 @@ Latency
    * - 0
      - AR or AW handshake at the host port
    * - 1
-     - burst check, window decode, window offset
+     - tag and buffer-line allocation, burst check, window decode, window offset
    * - 2
      - interleave removal, first modulo-3 stage
    * - 3
@@ -1011,6 +1044,15 @@ A write's data is pulled from the host's write buffer after its grant, so its
 AW and W leave later than a read's AR. On the way back, an R handshake at the
 memory port in cycle 0 gives RVALID at the host by cycle 4 when the block is
 idle.
+
+Throughput
+----------
+
+A memory port admits at most one line a cycle, reads and writes together. It
+keeps that rate while lines are queued for it, it has free tracker entries and
+its DRAM controller applies no backpressure. The R and W channels can each
+carry one line a cycle, so with reads and writes mixed they share the admission
+rate, and at half each every channel carries data on about half the cycles.
 
 Targets
 -------

@@ -78,6 +78,8 @@ module clm_mem_port
 
   localparam int ADDR_FULL_W = LINE_AW + LINE_OFF_W;
   localparam logic [2:0] AXI_SIZE_LINE = 3'(LINE_OFF_W);
+  // line addresses are aligned, so the all-ones address marks a response without a line
+  localparam logic [HADDR_W-1:0] STRAY_ADDR = '1;
 
   // tracker
   logic                        alloc_clear;
@@ -114,6 +116,8 @@ module clm_mem_port
   logic      [  TRK_IDX_W-1:0] wack_idx;
   logic                        r_take;
   logic                        b_take;
+  logic                        r_stray;
+  logic                        b_stray;
 
   // r and b, registered at the handshake
   logic                        r_valid_r;
@@ -124,6 +128,8 @@ module clm_mem_port
   logic                        b_valid_r;
   logic      [  TRK_IDX_W-1:0] b_idx_r;
   logic                        b_error_r;
+  logic                        r_stray_r;
+  logic                        b_stray_r;
   logic      [     HOST_W-1:0] r_host;
   logic      [      TAG_W-1:0] r_tag;
   logic      [    LINE_AW-1:0] r_line;
@@ -243,10 +249,12 @@ module clm_mem_port
   assign o_rready = 1'b1;
   assign o_bready = 1'b1;
 
-  // a response is taken only for a line of its kind outstanding at the dram, since any other
-  // comes from a transfer issued before a reset of the block
+  // a response is taken only for a line of its kind outstanding at the dram, any other is
+  // dropped and logged, because a controller that missed a reset of the block can send one
   assign r_take = i_rvalid && rd_out_r[i_rid];
   assign b_take = i_bvalid && wr_out_r[i_bid];
+  assign r_stray = i_rvalid && !rd_out_r[i_rid];
+  assign b_stray = i_bvalid && !wr_out_r[i_bid];
 
   always_comb begin
     for (int i = 0; i < TRK_ENTRIES; i++) begin
@@ -263,25 +271,27 @@ module clm_mem_port
       wr_out_r  <= '0;
       r_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
+      r_stray_r <= 1'b0;
+      b_stray_r <= 1'b0;
     end else begin
       rd_out_r  <= rd_out_nxt;
       wr_out_r  <= wr_out_nxt;
       r_valid_r <= r_take;
       b_valid_r <= b_take;
+      r_stray_r <= r_stray;
+      b_stray_r <= b_stray;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_rvalid) r_idx_r <= i_rid;
+    if (i_bvalid) b_idx_r <= i_bid;
     if (r_take) begin
-      r_idx_r    <= i_rid;
       r_error_r  <= i_ruser || (i_rresp != RESP_OKAY);
       r_poison_r <= i_ruser;
       r_data_r   <= i_rdata;
     end
-    if (b_take) begin
-      b_idx_r   <= i_bid;
-      b_error_r <= (i_bresp != RESP_OKAY);
-    end
+    if (b_take) b_error_r <= (i_bresp != RESP_OKAY);
   end
 
   // read buffer and return
@@ -320,8 +330,8 @@ module clm_mem_port
       log_valid_r <= '0;
     end else begin
       zero_done_r    <= b_valid_r && b_maint;
-      log_valid_r[0] <= r_valid_r && r_error_r;
-      log_valid_r[1] <= b_valid_r && b_error_r;
+      log_valid_r[0] <= (r_valid_r && r_error_r) || r_stray_r;
+      log_valid_r[1] <= (b_valid_r && b_error_r) || b_stray_r;
     end
   end
 
@@ -340,6 +350,22 @@ module clm_mem_port
       log_evt_r[1].port <= PORT_INDEX;
       log_evt_r[1].id   <= AXI_ID_W'(b_tag);
       log_evt_r[1].addr <= HADDR_W'({b_line, LINE_OFF_W'(0)});
+    end
+
+    // response without a line
+    if (r_stray_r) begin
+      log_evt_r[0].kind <= EVT_MEM_ERROR;
+      log_evt_r[0].host <= '0;
+      log_evt_r[0].port <= PORT_INDEX;
+      log_evt_r[0].id   <= AXI_ID_W'(r_idx_r);
+      log_evt_r[0].addr <= STRAY_ADDR;
+    end
+    if (b_stray_r) begin
+      log_evt_r[1].kind <= EVT_MEM_ERROR;
+      log_evt_r[1].host <= '0;
+      log_evt_r[1].port <= PORT_INDEX;
+      log_evt_r[1].id   <= AXI_ID_W'(b_idx_r);
+      log_evt_r[1].addr <= STRAY_ADDR;
     end
   end
 

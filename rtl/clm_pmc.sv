@@ -512,4 +512,73 @@ module clm_pmc
       .i_log_evt     (log_evt)
   );
 
+`ifndef SYNTHESIS
+  // host r and b held until taken; host-down withdraws them at once, so a stopped host is exempt
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_check
+    a_r_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || stop[h])
+                     o_h_rvalid[h] && !i_h_rready[h] |=> o_h_rvalid[h] && $stable(
+        {o_h_rid[h], o_h_rdata[h], o_h_rresp[h], o_h_rlast[h], o_h_ruser[h]}
+    ))
+    else $error("clm_pmc: host %0d r dropped or changed before rready", h);
+    a_b_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || stop[h])
+                     o_h_bvalid[h] && !i_h_bready[h] |=> o_h_bvalid[h] && $stable(
+        {o_h_bid[h], o_h_bresp[h], o_h_buser[h]}
+    ))
+    else $error("clm_pmc: host %0d b dropped or changed before bready", h);
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    // ids on the dram, set at ar or aw and cleared at r or b; a stray response only clears a
+    // bit that is already clear, so it cannot fire the id checks
+    logic [TRK_ENTRIES-1:0] rd_out_r;
+    logic [TRK_ENTRIES-1:0] wr_out_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rd_out_r <= '0;
+        wr_out_r <= '0;
+      end else begin
+        if (i_m_rvalid[p] && o_m_rready[p]) rd_out_r[i_m_rid[p]] <= 1'b0;
+        if (o_m_arvalid[p] && i_m_arready[p]) rd_out_r[o_m_arid[p]] <= 1'b1;
+        if (i_m_bvalid[p] && o_m_bready[p]) wr_out_r[i_m_bid[p]] <= 1'b0;
+        if (o_m_awvalid[p] && i_m_awready[p]) wr_out_r[o_m_awid[p]] <= 1'b1;
+      end
+    end
+
+    // memory ar, aw and w held until taken
+    a_ar_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_m_arvalid[p] && !i_m_arready[p] |=> o_m_arvalid[p] && $stable(
+        {o_m_arid[p], o_m_araddr[p], o_m_arlen[p], o_m_arsize[p], o_m_arburst[p]}
+    ))
+    else $error("clm_pmc: port %0d ar dropped or changed before arready", p);
+    a_aw_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_m_awvalid[p] && !i_m_awready[p] |=> o_m_awvalid[p] && $stable(
+        {o_m_awid[p], o_m_awaddr[p], o_m_awlen[p], o_m_awsize[p], o_m_awburst[p]}
+    ))
+    else $error("clm_pmc: port %0d aw dropped or changed before awready", p);
+    a_w_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_m_wvalid[p] && !i_m_wready[p] |=> o_m_wvalid[p] && $stable(
+        {o_m_wdata[p], o_m_wstrb[p], o_m_wlast[p]}
+    ))
+    else $error("clm_pmc: port %0d w dropped or changed before wready", p);
+
+    // one transfer per id at a time
+    a_ar_id_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_m_arvalid[p] && i_m_arready[p] |->
+                     !rd_out_r[o_m_arid[p]] && !wr_out_r[o_m_arid[p]])
+    else $error("clm_pmc: port %0d ar on id %0d, which is outstanding", p, o_m_arid[p]);
+    a_aw_id_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_m_awvalid[p] && i_m_awready[p] |->
+                     !rd_out_r[o_m_awid[p]] && !wr_out_r[o_m_awid[p]])
+    else $error("clm_pmc: port %0d aw on id %0d, which is outstanding", p, o_m_awid[p]);
+  end
+`endif
+
 endmodule

@@ -9,6 +9,7 @@ module clm_mem_port_tb;
   localparam int DRAIN_CYCLES = 20000;
   localparam int FIXED_LATENCY = 40;
   localparam int EVENT_TIMEOUT = 64;
+  localparam logic [HADDR_W-1:0] STRAY_ADDR = '1;
 
   logic                                     i_clk;
   logic                                     i_rst_n;
@@ -233,6 +234,7 @@ module clm_mem_port_tb;
   int stale_r;
   int stale_b;
   int stale_after_reset;
+  int stray_logged;
   int outstanding_reads;
   int outstanding_writes;
   longint r_beats;
@@ -387,6 +389,25 @@ module clm_mem_port_tb;
     return cand[$urandom_range(cand.size()-1)];
   endfunction
 
+  // a response on an id with no line of its kind, logged unless the port is in reset
+  task automatic expect_stray(bit write, logic [MEM_ID_W-1:0] id);
+    log_evt_t ev;
+    if (!i_rst_n) return;
+    ev.kind = EVT_MEM_ERROR;
+    ev.host = '0;
+    ev.port = PORT_INDEX;
+    ev.id   = AXI_ID_W'(id);
+    ev.addr = STRAY_ADDR;
+    if (write) begin
+      expect_log1.push_back(ev);
+      expect_log1_cycle.push_back(cycle);
+    end else begin
+      expect_log0.push_back(ev);
+      expect_log0_cycle.push_back(cycle);
+    end
+    stray_logged++;
+  endtask
+
   task automatic check_notices();
     // return line, one cycle after the grant
     if (o_ret_valid != ret_expected) begin
@@ -489,6 +510,8 @@ module clm_mem_port_tb;
     int r_pick;
     int b_pick;
     int stale_id;
+    bit stray_r;
+    bit stray_b;
     bit ar_fire;
     bit aw_fire;
     bit w_fire;
@@ -539,9 +562,12 @@ module clm_mem_port_tb;
     end
 
     // responses on ids that hold no line of their kind, to be dropped
+    stray_r = 1'b0;
+    stray_b = 1'b0;
     if ((r_pick < 0) && ($urandom_range(99) < stale_pct)) begin
       stale_id = idle_id(mem_reads);
       if (stale_id >= 0) begin
+        stray_r = 1'b1;
         i_rvalid = 1'b1;
         i_rid = MEM_ID_W'(stale_id);
         i_rdata = random_data();
@@ -553,6 +579,7 @@ module clm_mem_port_tb;
     if ((b_pick < 0) && ($urandom_range(99) < stale_pct)) begin
       stale_id = idle_id(mem_writes);
       if (stale_id >= 0) begin
+        stray_b = 1'b1;
         i_bvalid = 1'b1;
         i_bid = MEM_ID_W'(stale_id);
         i_bresp = 2'($urandom);
@@ -604,6 +631,8 @@ module clm_mem_port_tb;
     end
 
     // r and b handshakes, both always ready
+    if (stray_r) expect_stray(1'b0, i_rid);
+    if (stray_b) expect_stray(1'b1, i_bid);
     if (r_pick >= 0) begin
       op_t op;
       acc = mem_reads[r_pick];
@@ -614,6 +643,7 @@ module clm_mem_port_tb;
       r_cycle_seen = cycle;
       if (acc.stale) begin
         stale_after_reset++;
+        expect_stray(1'b0, acc.id);
       end else if (!op.maint) begin
         rd_slot_op[op.host][op.slot].error = acc.poison || (acc.resp != RESP_OKAY);
         rd_slot_op[op.host][op.slot].answered = 1'b1;
@@ -638,6 +668,7 @@ module clm_mem_port_tb;
       id_busy[acc.id] = 1'b0;
       if (acc.stale) begin
         stale_after_reset++;
+        expect_stray(1'b1, acc.id);
       end else begin
         outstanding_writes--;
         writes_done++;
@@ -891,6 +922,7 @@ module clm_mem_port_tb;
     stale_r = 0;
     stale_b = 0;
     stale_after_reset = 0;
+    stray_logged = 0;
     check_quiet = 1'b0;
     reset_req = 1'b0;
     outstanding_reads = 0;
@@ -980,11 +1012,11 @@ module clm_mem_port_tb;
              writes_done, zero_done);
     $display("w before aw %0d, aw before w %0d, poison %0d, rresp errors %0d, bresp errors %0d",
              w_before_aw, aw_before_w, poisons, rresp_errors, bresp_errors);
-    $display("stray r %0d, stray b %0d, stale after the reset %0d", stale_r, stale_b,
-             stale_after_reset);
+    $display("stray r %0d, stray b %0d, stale after the reset %0d, logged %0d", stale_r, stale_b,
+             stale_after_reset, stray_logged);
     if (hazard_allocs == 0 || w_before_aw == 0 || aw_before_w == 0 || poisons == 0 ||
         rresp_errors == 0 || bresp_errors == 0 || zero_done == 0 || stale_r == 0 ||
-        stale_b == 0 || stale_after_reset == 0) begin
+        stale_b == 0 || stale_after_reset == 0 || stray_logged == 0) begin
       fail("a scenario was not reached");
     end
 
