@@ -176,3 +176,86 @@ Second reading
      - A release that finds the engine queue full returns BUSY. HOST_DOWN uses
        a pending bit per host and always executes.
      - ``hostdown_queue_full``, ``clm_mgmt_tb``
+
+Reading of the landed design
+----------------------------
+
+A reading of the RTL and testbench as built, after every unit ran at the top
+level, found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - ARREADY and AWREADY were computed from ARADDR, ARLEN, ARSIZE and
+       ARBURST (and the AW fields) in the same cycle, through the burst check,
+       the line count and the free-slot select. The link layer in front then
+       sees a combinational path from its outputs back to its inputs across
+       the block boundary.
+     - medium
+     - AR and AW each end in a two-entry input register. Ready is the
+       register's own state, gated by initialization, the stop and the token
+       bucket, which are flops. Tags and buffer lines are allocated in cycle
+       1 from the register, and the decode stage takes the allocated request
+       directly, so a read still reaches the memory port in 8 cycles. A host
+       can have 66 reads and 66 writes outstanding.
+     - ``make elab`` (``scripts/ready_paths.ys`` finds no payload input in
+       the cone of a ready), ``latency``, ``read_capacity``,
+       ``clm_host_port_tb``
+   * - 2
+     - The sustained rate of a memory port was not stated, and no test mixed
+       reads and writes at full load, so a port that could not admit a line
+       a cycle with both directions in use would have passed.
+     - low
+     - The specification states one admitted line a cycle per port, reads and
+       writes together, with R and W carrying a line a cycle each.
+     - ``mem_util_mixed``
+   * - 3
+     - A DRAM controller that kept running across a block reset could answer
+       a transfer from before the reset. The specification said nothing of
+       such a response or of a write whose AW or W was taken on the first
+       reset edge.
+     - medium
+     - The controllers must be reset with the block and discard a half-sent
+       write. An R or B whose ID has no outstanding line of its kind is
+       dropped and logged as a memory error with the address all ones.
+     - ``reset``, ``reset_queued``, ``stray_response``, ``clm_mem_port_tb``
+   * - 4
+     - ``release_load_one_port`` was listed as missed after one attempt, yet
+       it programmed a zero-fill share below what the 80% budget allows.
+     - medium
+     - The test programs SET_ZERO_SHARE 51/256, the largest share that keeps
+       the other hosts at 80%, and prints the fence cost.
+     - ``release_load_one_port``
+   * - 5
+     - RUSER and BUSER were checked exactly only in ``commands``. A load level
+       stuck at 0 or taken from the wrong port would pass every other test.
+     - low
+     - The scoreboard checks every level against the bounds that the
+       thresholds allow from its own count of lines queued and in flight.
+     - ``random``, ``mem_util``, ``mem_util_mixed``, ``fairness_64``,
+       ``fairness_256``, ``release_load``, ``release_load_one_port``
+   * - 6
+     - The top module carried no assertions, so a memory port that changed
+       its AW payload while waiting, or reused a tracker ID still at the
+       DRAM, was caught only if a test happened to see the data go wrong.
+     - low
+     - ``clm_pmc`` checks valid held and payload stable on every memory AR,
+       AW and W and every host R and B, and at most one outstanding access
+       per memory ID.
+     - every top-level test
+   * - 7
+     - Extents were mapped once before traffic in the random test, so no test
+       ran ADD_EXTENT, SHARE_EXTENT, RELEASE_EXTENT, SET_QOS and SET_WINDOW
+       against random traffic, link drops and misbehaving DRAM models.
+     - medium
+     - A fabric-manager stream of those commands runs against random traffic
+       with HOST_DOWN and HOST_UP, latency, backpressure, refresh and poison,
+       with every scoreboard check on.
+     - ``churn`` (three seeds per build), ``make regress``

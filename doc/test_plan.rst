@@ -34,7 +34,8 @@ falling edge.
        or random latency, random backpressure on every channel, refresh stalls,
        a forced stall window, poison and error responses (random or on chosen
        lines), out-of-order completion across IDs, and optionally W before AW.
-       It keeps the last accesses of every line in order.
+       It keeps the last accesses of every line in order, is reset with the
+       block, and can send R and B responses with no transfer behind them.
    * - Fabric manager
      - ``clm_tb_fm``
      - APB master. One task per command writes ARG0 to ARG3 and CMD and waits
@@ -61,8 +62,9 @@ legal or illegal requests of one host over the extents that the test mapped.
 Checks
 ------
 
-Every test runs every check below. A failure calls ``$fatal`` with the cycle
-and the request, and a cycle watchdog ends a test that hangs. A passing test
+Every test runs every check below, except the load-level bounds, which run in
+the tests named in their row. A failure calls ``$fatal`` with the cycle and the
+request, and a cycle watchdog ends a test that hangs. A passing test
 prints ``PASS <name>`` and the counts of its cover points.
 
 .. list-table::
@@ -100,6 +102,20 @@ prints ``PASS <name>`` and the counts of its cover points.
        AxLEN + 1 beats with RLAST on the last, no interleaved bursts, no gap
        after a beat, and R and B held while stalled. Errors carry zero data and
        level 0.
+   * - Load level
+     - In ``random``, ``mem_util``, ``mem_util_mixed``, ``fairness_64``,
+       ``fairness_256``, ``release_load`` and ``release_load_one_port``, the
+       RUSER and BUSER of a request answered through memory must lie between
+       the levels of two line counts of each port that served it. The counts
+       are taken over the cycles from the host handshake to the first cycle of
+       VALID at the memory port, which contain the admission and the seven
+       cycles before it. The lower count is the lines between their address
+       handshake and their response at the DRAM model. The upper count is the
+       lines from their host handshake until their first read beat at the
+       host, or until four cycles after their write's B has reached both the
+       memory port and the host, plus 64 tracker entries while a zero-fill may
+       run. Every threshold set that may have been in force in those cycles is
+       allowed.
    * - HOST_DOWN
      - Requests unanswered at the command may be dropped. No R, B or ready
        appears afterwards. At the completion no access of the host is
@@ -119,7 +135,9 @@ prints ``PASS <name>`` and the counts of its cover points.
        source. Entries read plus LOST must account for every event.
    * - Reset
      - No host port is ready and no memory port drives VALID from the second
-       cycle of a reset, and no host port is ready before INIT_DONE.
+       cycle of a reset, and no host port is ready before INIT_DONE. At the
+       first edge of a reset at most one line of a memory port has its AW
+       without its W, or its W without its AW.
        Initialization takes at most 2,048 cycles in the large build.
 
 Tests
@@ -203,12 +221,53 @@ examples of the interface specification and needs no design.
        3 in the small build) with its effect, the cap and quota limits, load
        levels, every error status, a full command queue, the register map and
        ZERO_FAIL.
+   * - ``mem_util_mixed``
+     - Every host keeps 64 single-line reads and writes outstanding, half
+       each, at random lines of its four extents, with memory at a fixed
+       40-cycle latency and no backpressure. Prints for every memory port the
+       share of cycles with data on R, on W and on either. Fails when a port
+       admits a line (an AR or AW) on fewer than 90% of the cycles.
+   * - ``release_load_one_port``
+     - Release of a 64 KiB extent under full load with every line on port 0
+       (P = 0) and the zero-fill share at 51/256, the largest share with which
+       every other host keeps 80% of its bandwidth. Prints the cycles from the
+       write of CMD to the first zero-fill write (the fence), from there to the
+       last zero-fill B, and to the completion read.
+   * - ``reset_first_cycle``
+     - Reset of the block and its DRAM controllers in mid-traffic, with the
+       DRAM models taking W beats slowly so that a write may be half sent at
+       the reset. In the first cycle after the reset an APB read of ID starts,
+       and two hosts present a read and a two-beat write, which are taken
+       after INIT_DONE and answered DECERR. Every port is then written and
+       read, and random traffic runs.
+   * - ``stray_response``
+     - A reset in mid-traffic, during which every DRAM model returns an R and
+       a B that must leave no log entry. With the block idle after
+       initialization, every port then returns, one at a time, R beats (OKAY,
+       poison and SLVERR) and B responses (OKAY and SLVERR) on IDs that have
+       no outstanding line, and port 0 returns an R on the ID of a write
+       waiting for its B and a B on the ID of a read waiting for its R. No
+       host response may follow. Each of them must give one memory-error
+       entry of host 0 with its port, its ID and the all-ones address, none
+       may be lost, the held read and write complete normally, and every port
+       and random traffic are then served with correct data.
+   * - ``churn``
+     - Random traffic of every host (reads, writes, narrow and multi-line
+       bursts, reused IDs, illegal requests) while the fabric manager issues
+       a random stream of ADD_EXTENT, SHARE_EXTENT, RELEASE_EXTENT, SET_QOS,
+       SET_WINDOW on windows 4 to 7, which carry no traffic, HOST_DOWN after
+       a dropped link, HOST_UP and READ_LOG, some with arguments out of
+       range. Memory latency, backpressure, refresh, stall windows, poison
+       and error rates change every few thousand cycles, and some owner
+       releases meet failed zero-fill writes. ``make test`` runs seeds 1 to
+       3, and ``make regress`` runs seeds 1 to 20 in each build.
 
 Cover points
 ------------
 
 The scoreboard counts the points below and prints them at the end of each
-test.
+test. ``make coverage`` adds the counts of every test of ``make test`` and
+reports each point as hit or missed, and a missed point fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -217,11 +276,12 @@ test.
      - Points
      - Tests
    * - Commands and statuses
-     - ``command.<opcode>.<status>`` for every opcode and every status in its
-       row of the command table
+     - ``command.<opcode>.<status>`` for each pair in the table of command
+       points
      - ``commands``, with the others for OK
    * - Interleave settings
-     - ``interleave.ways<w>.gran<g>``, 8 ways by 7 granules
+     - ``interleave.ways<w>.gran<g>`` with <w> one of 1, 2, 3, 4, 6, 8, 12
+       and 16 and <g> from 8 to 14
      - ``interleave``
    * - Bursts
      - ``burst.wrap``, ``burst.narrow``, ``burst.unaligned``,
@@ -251,19 +311,74 @@ test.
      - ``qos.cap_measured``, ``qos.quota_reached``
      - ``commands``
    * - Reset
-     - ``reset.mid_traffic``, ``reset.first_cycle_access``
-     - ``reset``, ``reset_queued``
+     - ``reset.mid_traffic``, ``reset.first_cycle_access``,
+       ``reset.half_sent_write``, ``memory.stray_r``, ``memory.stray_b``
+     - ``reset``, ``reset_queued``, ``reset_first_cycle``, ``stray_response``
+   * - Fabric-manager churn
+     - ``churn.link_drop``, ``churn.vacate`` (every holding of a host
+       released before SET_WINDOW), with the command and fence points above
+     - ``churn``
+   * - Load levels
+     - ``level.0`` to ``level.3``, and ``level.bound_exact`` where the bounds
+       leave one level
+     - the tests of the load-level check
+
+Command points
+~~~~~~~~~~~~~~
+
+The command points take every status of the opcode's row of the command
+table, with the opcode in lower-case hexadecimal as the scoreboard prints it.
+The completion status ZERO_FAIL is counted as ``release.zero_fail``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Statuses
+   * - 0x00, 0x0d, 0xff
+     - BAD_OPCODE
+   * - 0x01, 0x02
+     - BAD_ARG, NOT_EMPTY, OK
+   * - 0x03
+     - BAD_ARG, BUSY, NOT_EMPTY, OK
+   * - 0x04
+     - BAD_ARG, BUSY, ALREADY, NOT_FREE, OK
+   * - 0x05
+     - BAD_ARG, BUSY, ALREADY, NOT_OWNED, OK
+   * - 0x06
+     - BAD_ARG, BUSY, NOT_MAPPED, HAS_SHARERS, OK
+   * - 0x07
+     - BAD_ARG, BUSY, OK
+   * - 0x08, 0x09
+     - BAD_ARG, OK
+   * - 0x0a
+     - BAD_ARG, ALREADY, OK
+   * - 0x0b
+     - BAD_ARG, BUSY, ALREADY, OK
+   * - 0x0c
+     - LOG_EMPTY, OK
 
 Limits of the checks
 --------------------
 
-The load level in RUSER and BUSER is checked exactly only where the test sets
-the thresholds so that the level is known (0, 1 and 3 in ``commands``), and is
-checked to be 0 for every request answered without memory access. Log
+The load level in RUSER and BUSER is checked exactly only in ``commands``,
+where the thresholds make the level known (0, 1 and 3), and is checked to be 0
+for every request answered without memory access. Elsewhere it is only bounded,
+because the testbench cannot see the lines queued at a port or the cycle of
+admission. Under full load the bounds are wide (often levels 1 to 3 with the
+reset thresholds), and they are tight when the block is idle or lightly loaded.
+The bounds run only in tests whose maps do not change under traffic, because
+the upper count takes the port of each line from the entries possible at its
+host handshake. Log
 timestamps of memory events are checked within 64 cycles of the response at
 memory, because the interface specification gives no figure. A memory write
-answered with an error is still performed by the DRAM model. Transfers that a
-DRAM model had half received at a block reset are dropped by the model. Where
+answered with an error is still performed by the DRAM model. A DRAM model is
+reset with the block. On the first edge of the reset it takes that edge's
+handshakes and then drops every transfer it holds without a response, half-sent
+writes included, while a write whose AW and W had both arrived stays performed.
+Memory reads of one line with equal data cannot be told apart, so a read
+dropped by HOST_DOWN absorbs a returned memory read of its line only while the
+line has more unclaimed memory reads than pending host reads. Where
 the interface specification leaves the outcome open, the model allows each
 outcome: a burst that is both illegal and outside a window may be answered
 SLVERR or DECERR, and SET_WINDOW or SET_QOS for a host with an operation

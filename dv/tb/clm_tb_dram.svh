@@ -11,6 +11,14 @@ typedef struct {
   strb_t strb;
 } clm_tb_w_t;
 
+// a response with no transfer behind it
+typedef struct {
+  int id;
+  line_t data;
+  int resp;
+  bit poison;
+} clm_tb_stray_t;
+
 class clm_tb_dram;
   virtual clm_tb_mem_if vif;
   int port;
@@ -32,8 +40,11 @@ class clm_tb_dram;
   int poison_pct = 0;
   int rerr_pct = 0;
   int berr_pct = 0;
+  bit berr_skip_zero = 0;
   bit w_first = 0;
   bit in_order = 0;
+  bit hold_r = 0;
+  bit hold_b = 0;
   longint stall_from = -1;
   longint stall_until = -1;
   bit poison_line[addr_t];
@@ -58,6 +69,13 @@ class clm_tb_dram;
   longint ar_valid_since = -1;
   longint aw_valid_since = -1;
   bit rst_seen;
+
+  // stray responses waiting to be sent, and the one shown
+  clm_tb_stray_t stray_r[$];
+  clm_tb_stray_t stray_b[$];
+  bit r_stray;
+  bit b_stray;
+  longint strays_sent;
 
   // per-line access order, most recent last
   clm_tb_mem_event history[addr_t][$];
@@ -94,7 +112,41 @@ class clm_tb_dram;
   endfunction
 
   function int outstanding();
-    return rd.size() + wr.size() + aw_pend.size();
+    return rd.size() + wr.size() + aw_pend.size() + stray_r.size() + stray_b.size();
+  endfunction
+
+  // queues an R on an id with no read outstanding, or a B on an id with no write outstanding
+  function void send_stray_r(int id, line_t data, int resp, bit poison);
+    clm_tb_stray_t s = '{id: id, data: data, resp: resp, poison: poison};
+    if (clm_tb_member(id, rd_id))
+      sb.fail($sformatf("port %0d: stray R on id %0d, which has a read outstanding", port, id));
+    stray_r.push_back(s);
+  endfunction
+
+  function void send_stray_b(int id, int resp);
+    clm_tb_stray_t s = '{id: id, data: '0, resp: resp, poison: 0};
+    if (clm_tb_member(id, wr_id))
+      sb.fail($sformatf("port %0d: stray B on id %0d, which has a write outstanding", port, id));
+    stray_b.push_back(s);
+  endfunction
+
+  // a response without a line is logged by its side of the port, except in reset
+  function void stray_taken(bit write, int id, bit rst_n);
+    if (sb.verbose) $display("%0d port %0d stray %s id %0d", sb.now, port, write ? "B" : "R", id);
+    strays_sent++;
+    sb.tally(write ? "memory.stray_b" : "memory.stray_r");
+    if (!rst_n) return;
+    void'(sb.expect_log(
+        EVT_MEM_ERROR,
+        0,
+        port,
+        id,
+        64'hF_FFFF_FFFF_FFFF,
+        sb.now,
+        sb.now + LOG_SLACK,
+        sb.num_hosts + 2 * port + int'(write),
+        0
+    ));
   endfunction
 
   function void configure(int lat_min, int lat_max, int ready_pct);
@@ -134,16 +186,36 @@ class clm_tb_dram;
     if (line_done.exists(line) && sb.now - line_done[line] <= 4) sb.tally("hazard.line_chained");
   endfunction
 
-  // block reset: transfers issued before it complete as stale, half-sent writes are dropped
+  // the controller is reset with the block: every transfer it holds is dropped unanswered,
+  // and a write whose AW and W both arrived stays performed
   function void block_reset();
+    if (aw_pend.size() + w_pend.size() > 1)
+      sb.fail($sformatf(
+              "port %0d: %0d AW and %0d W without their pair at the reset, at most one line may be half sent",
+              port,
+              aw_pend.size(),
+              w_pend.size()
+              ));
+    if (aw_pend.size() + w_pend.size() > 0) sb.tally("reset.half_sent_write");
     foreach (rd[i]) rd[i].stale = 1;
     foreach (wr[i]) wr[i].stale = 1;
-    foreach (aw_pend[i]) begin
-      id_busy[aw_pend[i].id] = 0;
-      line_busy[aw_pend[i].line]--;
-    end
+    rd.delete();
+    rd_ready.delete();
+    rd_id.delete();
+    wr.delete();
+    wr_ready.delete();
+    wr_id.delete();
+    wr_resp.delete();
     aw_pend.delete();
     w_pend.delete();
+    stray_r.delete();
+    stray_b.delete();
+    r_sel   = -1;
+    b_sel   = -1;
+    r_stray = 0;
+    b_stray = 0;
+    line_busy.delete();
+    id_busy = '{default: 0};
     ar_valid_since = -1;
     aw_valid_since = -1;
   endfunction
@@ -222,13 +294,19 @@ class clm_tb_dram;
       if (berr_count.exists(aw.line) && berr_count[aw.line] > 0) begin
         berr_count[aw.line]--;
         wr_resp.push_back(RESP_SLVERR);
+      end else if (berr_skip_zero && ev.op != null) begin
+        wr_resp.push_back(RESP_OKAY);
       end else begin
         wr_resp.push_back(rng.chance(berr_pct) ? RESP_SLVERR : RESP_OKAY);
       end
     end
 
     // responses
-    if (vif.rvalid && vif.rready) begin
+    if (vif.rvalid && vif.rready && r_stray) begin
+      stray_taken(0, stray_r[0].id, rst_n);
+      void'(stray_r.pop_front());
+      r_stray = 0;
+    end else if (vif.rvalid && vif.rready) begin
       if (r_sel < 0) sb.fail($sformatf("port %0d: model lost its R", port));
       if (sb.verbose)
         $display(
@@ -250,7 +328,11 @@ class clm_tb_dram;
       r_beats++;
       data_cycle = 1;
     end
-    if (vif.bvalid && vif.bready) begin
+    if (vif.bvalid && vif.bready && b_stray) begin
+      stray_taken(1, stray_b[0].id, rst_n);
+      void'(stray_b.pop_front());
+      b_stray = 0;
+    end else if (vif.bvalid && vif.bready) begin
       if (b_sel < 0) sb.fail($sformatf("port %0d: model lost its B", port));
       if (sb.verbose)
         $display(
@@ -272,7 +354,7 @@ class clm_tb_dram;
       b_sel = -1;
     end
 
-    // half-sent writes are dropped after the handshakes of the first reset edge are taken
+    // the handshakes of the first reset edge are taken before the controller drops them
     if (!rst_n && !rst_seen) block_reset();
     rst_seen = !rst_n;
 
@@ -302,20 +384,31 @@ class clm_tb_dram;
     vif.awready = !stop && rng.chance(aw_ready_pct) && (!w_first || w_pend.size() > 0);
     vif.wready  = !stop && rng.chance(w_ready_pct);
 
-    if (r_sel < 0 && !stop) r_sel = pick(rd_ready, now);
-    vif.rvalid = (r_sel >= 0);
+    if (r_sel < 0 && !r_stray && !stop && !hold_r) r_sel = pick(rd_ready, now);
+    if (r_sel < 0 && !r_stray && !stop && stray_r.size() > 0) r_stray = 1;
+    vif.rvalid = (r_sel >= 0) || r_stray;
     if (r_sel >= 0) begin
       vif.rid   = 6'(rd_id[r_sel]);
       vif.rdata = rd[r_sel].data;
       vif.rresp = rd[r_sel].err ? 2'(RESP_SLVERR) : 2'(RESP_OKAY);
       vif.rlast = 1;
       vif.ruser = rd[r_sel].poison;
+    end else if (r_stray) begin
+      vif.rid   = 6'(stray_r[0].id);
+      vif.rdata = stray_r[0].data;
+      vif.rresp = 2'(stray_r[0].resp);
+      vif.rlast = 1;
+      vif.ruser = stray_r[0].poison;
     end
-    if (b_sel < 0 && !stop) b_sel = pick(wr_ready, now);
-    vif.bvalid = (b_sel >= 0);
+    if (b_sel < 0 && !b_stray && !stop && !hold_b) b_sel = pick(wr_ready, now);
+    if (b_sel < 0 && !b_stray && !stop && stray_b.size() > 0) b_stray = 1;
+    vif.bvalid = (b_sel >= 0) || b_stray;
     if (b_sel >= 0) begin
       vif.bid   = 6'(wr_id[b_sel]);
       vif.bresp = 2'(wr_resp[b_sel]);
+    end else if (b_stray) begin
+      vif.bid   = 6'(stray_b[0].id);
+      vif.bresp = 2'(stray_b[0].resp);
     end
   endfunction
 endclass

@@ -99,16 +99,12 @@ class clm_tb_host;
     r_mid_burst = 0;
   endfunction
 
-  // a dropped link stops driving, everything not yet accepted is lost
+  // a dropped link stops driving, everything not yet accepted is lost; what the bus shows now
+  // stays until the next falling edge, because the block may take it on the coming edge
   function void drop_link();
     link_up = 0;
     ar_q.delete();
     aw_q.delete();
-    ar_cur = null;
-    aw_cur = null;
-    w_q.delete();
-    w_beat  = 0;
-    w_shown = 0;
   endfunction
 
   function void restart();
@@ -190,11 +186,16 @@ class clm_tb_host;
 
   function void drive(longint now);
     if (!link_up) begin
+      ar_cur = null;
+      aw_cur = null;
+      w_q.delete();
+      w_beat = 0;
+      w_shown = 0;
       vif.arvalid = 0;
       vif.awvalid = 0;
-      vif.wvalid  = 0;
-      vif.rready  = 0;
-      vif.bready  = 0;
+      vif.wvalid = 0;
+      vif.rready = 0;
+      vif.bready = 0;
       return;
     end
 

@@ -66,6 +66,8 @@ class clm_tb_op;
   int zero_errors_first;
   int zero_errors_second;
   longint t_zero_first = -1;
+  longint t_zero_written = -1;
+  longint t_zero_last = -1;
 endclass
 
 // one value of a forward map entry and the windows in which it started and ended
@@ -83,6 +85,13 @@ typedef struct {
   int opcode;
   bit [31:0] arg[4];
 } clm_tb_cmd_t;
+
+// load-level thresholds and the window in which they took effect
+typedef struct {
+  longint t_lo;
+  longint t_hi;
+  int level[3];
+} clm_tb_levels_t;
 
 class clm_tb_model;
   int num_hosts;
@@ -102,6 +111,7 @@ class clm_tb_model;
   int quota[MAX_HOSTS];
   int zero_share;
   int level[3];
+  clm_tb_levels_t level_history[$];
 
   // maps
   clm_tb_version fmap[longint][$];
@@ -111,6 +121,7 @@ class clm_tb_model;
   longint dx_holders[int][$];
   int host_state[MAX_HOSTS];
   clm_tb_op ops[$];
+  clm_tb_op fills[$];
   clm_tb_version initial_version;
 
   function new(int num_hosts, int num_ports, int dev_aw, int fmap_entries, int own_entries);
@@ -139,12 +150,15 @@ class clm_tb_model;
     end
     zero_share = 32;
     level = '{32, 64, 96};
+    level_history.delete();
+    level_history.push_back('{t_lo: 0, t_hi: 0, level: level});
     fmap.delete();
     own_state.delete();
     own_owner.delete();
     own_sharers.delete();
     dx_holders.delete();
     ops.delete();
+    fills.delete();
   endfunction
 
   // channel interleave
@@ -388,6 +402,7 @@ class clm_tb_model;
       proposal_op.lines = int'((64'd1 << ext_log) / LINE_BYTES);
       proposal_op.provisional = 1;
       ops.push_back(proposal_op);
+      if (proposal_op.owner) fills.push_back(proposal_op);
     end else begin
       if (entry(h, lx).valid) return;
       value = '{valid: 1, rw: cmd.arg[0][8], owner: cmd.opcode == OP_ADD_EXTENT, dx: dx};
@@ -442,7 +457,15 @@ class clm_tb_model;
           if (fmap[k].size() > 0 && fmap[k][$] == proposal) void'(fmap[k].pop_back());
         end
       end
-      if (proposal_op != null) remove_op(proposal_op);
+      if (proposal_op != null) begin
+        remove_op(proposal_op);
+        foreach (fills[i]) begin
+          if (fills[i] == proposal_op) begin
+            fills.delete(i);
+            break;
+          end
+        end
+      end
     end
     proposal = null;
     proposal_prev = null;
@@ -610,7 +633,8 @@ class clm_tb_model;
       end
       OP_HOST_UP: begin
         if (h >= num_hosts) return ST_BAD_ARG;
-        if (host_state[h] == HOST_GOING_DOWN && !finished) return ST_BUSY;
+        if ((host_state[h] == HOST_GOING_DOWN && !finished) || host_pending(h, finished))
+          return ST_BUSY;
         if (host_state[h] == HOST_UP) return ST_ALREADY;
         return ST_OK;
       end
@@ -731,7 +755,10 @@ class clm_tb_model;
         op.t_resp = t_hi;
         op.lines = int'((64'd1 << ext_log) / LINE_BYTES);
         set_entry(h, lx, '{default: 0}, t_lo, t_hi, op);
-        if (op.owner) own_state[op.dx] = OWN_RELEASING;
+        if (op.owner) begin
+          own_state[op.dx] = OWN_RELEASING;
+          fills.push_back(op);
+        end
         ops.push_back(op);
       end
       OP_SET_QOS: begin
@@ -740,8 +767,10 @@ class clm_tb_model;
         quota[h] = int'(cmd.arg[3][6:0]);
       end
       OP_SET_ZERO_SHARE: zero_share = int'(cmd.arg[0][8:0]);
-      OP_SET_LOAD_LEVELS:
-      level = '{int'(cmd.arg[0][9:0]), int'(cmd.arg[1][9:0]), int'(cmd.arg[2][9:0])};
+      OP_SET_LOAD_LEVELS: begin
+        level = '{int'(cmd.arg[0][9:0]), int'(cmd.arg[1][9:0]), int'(cmd.arg[2][9:0])};
+        level_history.push_back('{t_lo: t_lo, t_hi: t_hi, level: level});
+      end
       OP_HOST_DOWN: begin
         if (proposal_op != null) begin
           op = proposal_op;

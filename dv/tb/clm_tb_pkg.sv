@@ -94,6 +94,7 @@ package clm_tb_pkg;
   `include "clm_tb_fm.svh"
   `include "clm_tb_env.svh"
   `include "clm_tb_tests.svh"
+  `include "clm_tb_tests_churn.svh"
   `include "clm_tb_tests_ops.svh"
 
 endpackage

@@ -38,6 +38,9 @@ class clm_tb_req;
   int ruser[$];
   int bresp = -1;
 
+  // ports each line still counts toward in the load-level bound
+  bit [MAX_PORTS-1:0] level_ports[$];
+
   bit maybe_dropped;
   bit done;
   int outcome;
@@ -171,6 +174,7 @@ class clm_tb_mem_event;
   bit stale;
   bit claimed;
   clm_tb_req req;
+  int line = -1;
   clm_tb_op op;
   int pass;
   clm_tb_log_exp log;
@@ -185,6 +189,79 @@ localparam int OUT_DROPPED = 4;
 
 // memory-side log events fall within this many cycles of the response at memory
 localparam int LOG_SLACK = 64;
+
+// cycles a write line stays in the upper load-level count after its B reached memory and host
+localparam int LEVEL_FREE_SLACK = 4;
+
+// a line count by cycle, one value per cycle in which it changed
+class clm_tb_count_trace;
+  longint t[$];
+  int value[$];
+  int current;
+  longint due[$];
+
+  function void reset(longint now);
+    t.delete();
+    value.delete();
+    due.delete();
+    current = 0;
+    t.push_back(now);
+    value.push_back(0);
+  endfunction
+
+  function void record(longint now);
+    if (t.size() > 0 && t[$] == now) begin
+      value[$] = current;
+    end else begin
+      t.push_back(now);
+      value.push_back(current);
+    end
+  endfunction
+
+  // decrements scheduled for later cycles, taken in time order
+  function void catch_up(longint now);
+    while (due.size() > 0 && due[0] <= now) begin
+      current--;
+      record(due.pop_front());
+    end
+  endfunction
+
+  function void add(longint now, int delta);
+    catch_up(now);
+    current += delta;
+    record(now);
+  endfunction
+
+  function void remove_at(longint now, longint when);
+    int i;
+    catch_up(now);
+    i = due.size();
+    while (i > 0 && due[i-1] > when) i--;
+    due.insert(i, when);
+  endfunction
+
+  // lowest and highest value over cycles first to last
+  function void range(longint now, longint first, longint last, output int low, output int high);
+    int lower = 0, upper, start = 0;
+    catch_up(now);
+    upper = t.size() - 1;
+    while (lower <= upper) begin
+      int middle = (lower + upper) / 2;
+      if (t[middle] <= first) begin
+        start = middle;
+        lower = middle + 1;
+      end else begin
+        upper = middle - 1;
+      end
+    end
+    low  = value[start];
+    high = value[start];
+    for (int i = start + 1; i < t.size() && t[i] <= last; i++) begin
+      if (value[i] < low) low = value[i];
+      if (value[i] > high) high = value[i];
+    end
+  endfunction
+endclass
 
 class clm_tb_scoreboard;
   clm_tb_model model;
@@ -204,6 +281,14 @@ class clm_tb_scoreboard;
   bit host_stopped[MAX_HOSTS];
   bit host_going_down[MAX_HOSTS];
   int expect_level = -1;
+
+  // load-level bounds per memory port: lines between their address handshake and their response
+  // at the DRAM model, which surely hold a tracker entry, and lines from their host handshake
+  // until they surely left the count
+  bit level_check;
+  clm_tb_count_trace at_memory[MAX_PORTS];
+  clm_tb_count_trace held[MAX_PORTS];
+  longint issued[MAX_PORTS];
 
   // memory side
   clm_tb_mem_event unclaimed[addr_t][$];
@@ -242,6 +327,12 @@ class clm_tb_scoreboard;
     this.num_ports = num_ports;
     last_log_ts = -1;
     last_log_source = -1;
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      at_memory[p] = new();
+      held[p] = new();
+      at_memory[p].reset(0);
+      held[p].reset(0);
+    end
   endfunction
 
   function void fail(string message);
@@ -320,6 +411,136 @@ class clm_tb_scoreboard;
     last_log_ts = -1;
     last_log_source = -1;
     t_reset_release = t_release;
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      at_memory[p].reset(t_release);
+      held[p].reset(t_release);
+    end
+  endfunction
+
+  // load levels
+
+  function int level_of(int count, int thresholds[3]);
+    int result = 0;
+    foreach (thresholds[k]) if (count >= thresholds[k]) result++;
+    return result;
+  endfunction
+
+  function bit fill_between(longint first, longint last);
+    foreach (model.fills[i]) begin
+      clm_tb_op op = model.fills[i];
+      if (op.t_cmd <= last && (op.t_done < 0 || op.t_done + LEVEL_FREE_SLACK >= first)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Levels a line of the port may carry when admitted between cycles first and last. The count
+  // is bounded below by the lines outstanding at the DRAM model and above by the lines held since
+  // their host handshake, plus every tracker entry while a zero-fill may run, because the
+  // testbench cannot see when the engine takes an entry. Any threshold set that may have been in
+  // force in the window is allowed.
+  function void level_bounds(int port, longint first, longint last, output int low, output int high,
+                             output int fewest, output int most);
+    int unused;
+    at_memory[port].range(now, first, last, fewest, unused);
+    held[port].range(now, first, last, unused, most);
+    if (fill_between(first, last)) most += TRACKERS;
+    low  = 3;
+    high = 0;
+    foreach (model.level_history[i]) begin
+      clm_tb_levels_t set = model.level_history[i];
+      longint end_hi = (i + 1 < model.level_history.size()) ?
+          model.level_history[i+1].t_hi : TIME_MAX;
+      int set_low, set_high;
+      if (set.t_lo > last || end_hi < first) continue;
+      set_low  = level_of(fewest, set.level);
+      set_high = level_of(most, set.level);
+      if (set_low < low) low = set_low;
+      if (set_high > high) high = set_high;
+    end
+  endfunction
+
+  // The level of a line is sampled at its admission, which the testbench cannot see. The bounds
+  // span the cycles from the host handshake to the first cycle of VALID at the memory port.
+  // Admission comes at least seven cycles after the handshake, so a count that the block samples
+  // up to seven cycles before the admission is still inside the span.
+  function void check_level(clm_tb_req req, int user, string field);
+    int low = 0, high = 0;
+    string text = "";
+    if (!level_check) return;
+    foreach (req.mem_events[e]) begin
+      clm_tb_mem_event ev = req.mem_events[e];
+      longint last = (ev.t_valid >= 0) ? ev.t_valid : ev.t_addr;
+      int line_low, line_high, fewest, most;
+      level_bounds(ev.port, req.t_acc, last, line_low, line_high, fewest, most);
+      if (line_low > low) low = line_low;
+      if (line_high > high) high = line_high;
+      text = {
+        text,
+        $sformatf(
+            "\n  port %0d line 0x%0h, cycles %0d..%0d: at least %0d lines at memory, at most %0d held, levels %0d..%0d",
+            ev.port,
+            ev.local_line,
+            req.t_acc,
+            last,
+            fewest,
+            most,
+            line_low,
+            line_high
+        )
+      };
+    end
+    tally($sformatf("level.%0d", user));
+    if (low == high) tally("level.bound_exact");
+    if (user < low || user > high)
+      fail($sformatf(
+           "%s: %s %0d, the load levels allow %0d to %0d (thresholds %p)%s",
+           req.describe(),
+           field,
+           user,
+           low,
+           high,
+           model.level,
+           text
+           ));
+  endfunction
+
+  // lines count toward the ports of every entry the lookup may see
+  function void level_hold(clm_tb_req req);
+    clm_tb_version versions[$];
+    req.level_ports = {};
+    for (int i = 0; i < req.nlines; i++) req.level_ports.push_back('0);
+    if (req.dec.kind != DEC_OK || req.dec.lx >= model.fmap_entries) return;
+    model.possible(req.host, req.dec.lx, now, TIME_MAX, versions);
+    foreach (versions[v]) begin
+      if (!version_allows(versions[v], req.write)) continue;
+      for (int i = 0; i < req.nlines; i++) begin
+        int p = model.chan_port(model.dev_line(versions[v].entry.dx, req.dec.logical, i) << 6);
+        if (req.level_ports[i][p]) continue;
+        req.level_ports[i][p] = 1;
+        held[p].add(now, 1);
+      end
+    end
+  endfunction
+
+  function void level_free(clm_tb_req req, int i, bit later);
+    if (i < 0 || i >= req.level_ports.size()) return;
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      if (!req.level_ports[i][p]) continue;
+      if (later) held[p].remove_at(now, now + LEVEL_FREE_SLACK);
+      else held[p].add(now, -1);
+    end
+    req.level_ports[i] = '0;
+  endfunction
+
+  // A read line leaves the count when its data reaches the host port, which is before its beat
+  // at the host. A write line leaves it once its B has reached the memory port and the host.
+  function void level_settle(clm_tb_req req);
+    for (int i = 0; i < req.level_ports.size(); i++) begin
+      bit waiting = 0;
+      foreach (req.mem_events[e])
+      if (req.mem_events[e].line == i && req.mem_events[e].t_done < 0) waiting = 1;
+      if (!waiting) level_free(req, i, req.write);
+    end
   endfunction
 
   // requests
@@ -334,6 +555,7 @@ class clm_tb_scoreboard;
     if (req.write) wr_q[k].push_back(req);
     else rd_q[k].push_back(req);
     outstanding[req.host]++;
+    level_hold(req);
     cover_request(req);
     if (req.dec.kind == DEC_OK && req.dec.lx < model.fmap_entries)
       pending[model.key(req.host, int'(req.dec.lx))].push_back(req);
@@ -404,6 +626,8 @@ class clm_tb_scoreboard;
     req.rdata.push_back(data);
     req.rresp.push_back(resp);
     req.ruser.push_back(user);
+    if (req.rdata.size() <= req.beat_line.size())
+      level_free(req, req.beat_line[req.rdata.size()-1], 0);
     if (last != (req.rdata.size() == req.len + 1))
       fail($sformatf(
            "host %0d: RLAST %0d on beat %0d of %s", h, last, req.rdata.size() - 1, req.describe()));
@@ -453,6 +677,7 @@ class clm_tb_scoreboard;
     req.outcome = outcome;
     outstanding[req.host]--;
     unpend(req);
+    level_settle(req);
     if (outcome == OUT_DECODE || outcome == OUT_ISOLATION) errors_seen++;
     if (outcome == OUT_ISOLATION) tally(req.write ? "write.isolation" : "read.isolation");
   endfunction
@@ -581,6 +806,9 @@ class clm_tb_scoreboard;
           if (claims[c].poison) tally("read.poison");
           if (claims[c].err) tally("read.memory_error");
           if (claims[c].poison || claims[c].err) poison_seen++;
+        end
+        foreach (req.ruser[b]) begin
+          if (b == 0 || req.ruser[b] != req.ruser[0]) check_level(req, req.ruser[b], "RUSER");
         end
         if (expect_level >= 0) begin
           foreach (req.ruser[b])
@@ -713,6 +941,7 @@ class clm_tb_scoreboard;
               void'(bver_value[dev].pop_front());
             end
           end
+          check_level(req, user, "BUSER");
           if (expect_level >= 0 && user != expect_level)
             fail($sformatf(
                  "%s: BUSER %0d, expected load level %0d", req.describe(), user, expect_level));
@@ -774,7 +1003,8 @@ class clm_tb_scoreboard;
 
   // memory events
 
-  function int read_candidates(addr_t dev, longint t, clm_tb_req skip);
+  // a release ends a holding at its completion, so t_late may name an earlier memory read
+  function int read_candidates(addr_t dev, longint t, clm_tb_req skip, longint t_late = -1);
     int dx = int'(dev >> (model.ext_log - 6));
     int count = 0;
     clm_tb_version versions[$];
@@ -789,7 +1019,7 @@ class clm_tb_scoreboard;
         model.possible(req.host, req.dec.lx, req.t_acc, t, versions);
         foreach (versions[v]) begin
           if (!version_allows(versions[v], 0) || versions[v].entry.dx != dx) continue;
-          if (version_late(versions[v], dx, t) != "") continue;
+          if (version_late(versions[v], dx, (t_late >= 0) ? t_late : t) != "") continue;
           for (int i = 0; i < req.nlines; i++)
           if (model.dev_line(versions[v].entry.dx, req.dec.logical, i) == dev) hit = 1;
         end
@@ -814,6 +1044,8 @@ class clm_tb_scoreboard;
     ev.ver = version.exists(ev.dev_line) ? version[ev.dev_line] : 0;
     mem_reads++;
     if (stale) return ev;
+    at_memory[port].add(now, 1);
+    issued[port]++;
     if (model.chan_port(
             ev.dev_line << 6
         ) != port || (model.chan_local(
@@ -826,7 +1058,11 @@ class clm_tb_scoreboard;
            ));
     unclaimed[ev.dev_line].push_back(ev);
     begin
-      int candidates = read_candidates(ev.dev_line, now, null);
+      longint t_first = now;
+      int candidates;
+      foreach (unclaimed[ev.dev_line][i])
+      if (unclaimed[ev.dev_line][i].t_addr < t_first) t_first = unclaimed[ev.dev_line][i].t_addr;
+      candidates = read_candidates(ev.dev_line, now, null, t_first);
       if (candidates < unclaimed[ev.dev_line].size())
         fail($sformatf(
              "port %0d read of local line 0x%0h (device line 0x%0h, dx 0x%0h): %0d unclaimed reads and only %0d host reads holding the extent",
@@ -844,6 +1080,7 @@ class clm_tb_scoreboard;
   function void mem_read_done(clm_tb_mem_event ev);
     ev.t_done = now;
     if (ev.stale) return;
+    at_memory[ev.port].add(now, -1);
     if (ev.poison || ev.err)
       ev.log = expect_log(
           ev.poison ? EVT_POISON : EVT_MEM_ERROR,
@@ -886,6 +1123,8 @@ class clm_tb_scoreboard;
     version[ev.dev_line] = (version.exists(ev.dev_line) ? version[ev.dev_line] : 0) + 1;
     ev.ver = version[ev.dev_line];
     if (stale) return ev;
+    at_memory[port].add(now, 1);
+    issued[port]++;
     if (model.chan_port(
             ev.dev_line << 6
         ) != port || (model.chan_local(
@@ -904,7 +1143,8 @@ class clm_tb_scoreboard;
       if (op != null) begin
         op.zero_writes++;
         if (op.t_zero_first < 0) op.t_zero_first = now;
-        ev.op   = op;
+        op.t_zero_written = now;
+        ev.op = op;
         ev.pass = (op.zero_writes <= op.lines) ? 1 : 2;
         zero_writes++;
         return ev;
@@ -943,6 +1183,7 @@ class clm_tb_scoreboard;
               req.line_hit_time[i] = now;
               req.line_hit_dev[i] = ev.dev_line;
               ev.req = req;
+              ev.line = i;
               req.mem_events.push_back(ev);
               return ev;
             end
@@ -965,6 +1206,9 @@ class clm_tb_scoreboard;
     ev.t_done = now;
     ev.resp   = resp;
     if (ev.stale) return;
+    at_memory[ev.port].add(now, -1);
+    if (ev.op != null) ev.op.t_zero_last = now;
+    if (ev.req != null && ev.req.done) level_free(ev.req, ev.line, 1);
     if (ev.op != null && resp != RESP_OKAY) begin
       if (ev.pass == 1) ev.op.zero_errors_first++;
       else ev.op.zero_errors_second++;
@@ -1014,6 +1258,15 @@ class clm_tb_scoreboard;
             if (taken || !version_allows(versions[v], 0)) continue;
             dev = model.dev_line(versions[v].entry.dx, req.dec.logical, i);
             if (!unclaimed.exists(dev)) continue;
+
+            // reads of other hosts with equal data may have claimed this read's own access, so
+            // only a read beyond what the pending reads of the line need is absorbed
+            begin
+              longint t_first = now;
+              foreach (unclaimed[dev][e])
+              if (unclaimed[dev][e].t_addr < t_first) t_first = unclaimed[dev][e].t_addr;
+              if (unclaimed[dev].size() <= read_candidates(dev, now, req, t_first)) continue;
+            end
             foreach (unclaimed[dev][e]) begin
               clm_tb_mem_event ev = unclaimed[dev][e];
               if (ev.t_addr <= req.t_acc) continue;
@@ -1037,6 +1290,7 @@ class clm_tb_scoreboard;
     tally("host_down.request_dropped");
     outstanding[req.host]--;
     unpend(req);
+    level_settle(req);
   endfunction
 
   // returns the memory events of host h still outstanding at memory, which is a failure

@@ -1710,8 +1710,174 @@ class clm_tb_test_commands extends clm_tb_test;
     fm.set_channel(0, 8, 0, ST_NOT_EMPTY);
   endtask
 endclass
+
+// the load generator and the helpers of the release and target tests are declared further down
+typedef class clm_tb_ops_load;
+typedef class clm_tb_ops_base;
+
+// memory-port admission under random reads and writes, half each
+class clm_tb_test_mem_util_mixed extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    longint issued_start[MAX_PORTS], r_start[MAX_PORTS], w_start[MAX_PORTS];
+    longint data_start[MAX_PORTS];
+    int span = env.large_build ? 6000 : 20000;
+    real worst = 100.0;
+    env.watchdog = 400000;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(40, 40, 100);
+    for (int h = 0; h < env.num_hosts; h++) begin
+      clm_tb_ops_load load;
+      window(h, 0, 'h100 + 'h10 * h, 1);
+      for (int i = 0; i < 4; i++) env.map(h, i, 4 * h + i, 1);
+      load = add_load(h);
+      load.write_pct = 50;
+      for (int i = 0; i < 4; i++) offsets_on(h, i, -1, 1, load.pool);
+    end
+    start_loads();
+    env.cycles(1500);
+    foreach (env.dram[p]) begin
+      issued_start[p] = sb.issued[p];
+      r_start[p] = env.dram[p].r_beats;
+      w_start[p] = env.dram[p].w_beats;
+      data_start[p] = env.dram[p].data_cycles;
+    end
+    env.cycles(span);
+
+    // one AR or one AW per admitted line, one R or one W beat per line
+    foreach (env.dram[p]) begin
+      real admitted = 100.0 * real'(sb.issued[p] - issued_start[p]) / real'(span);
+      real r_share = 100.0 * real'(env.dram[p].r_beats - r_start[p]) / real'(span);
+      real w_share = 100.0 * real'(env.dram[p].w_beats - w_start[p]) / real'(span);
+      real either = 100.0 * real'(env.dram[p].data_cycles - data_start[p]) / real'(span);
+      $display(
+          "mem_util_mixed: port %0d admitted a line on %0.2f%% of %0d cycles, data on R %0.2f%%, on W %0.2f%%, on either %0.2f%%",
+          p, admitted, span, r_share, w_share, either);
+      if (admitted < worst) worst = admitted;
+    end
+    $display("mem_util_mixed: lowest port admission %0.2f%%, target 90%%", worst);
+    stop_loads();
+    check(worst >= 90.0, $sformatf("memory port admission %0.2f%%, the target is 90%%", worst));
+  endtask
+endclass
+
+// release of 64 KiB under full load on one memory port, with the zero-fill share of the budget
+class clm_tb_test_release_share extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int releasing = host_five();
+    int kept_pct = 80;
+    int share;
+    int tag;
+    bit slverr;
+    int base_span = 3000;
+    longint base_start[MAX_HOSTS], base_stop[MAX_HOSTS];
+    longint release_start[MAX_HOSTS], release_stop[MAX_HOSTS];
+    longint t_start, t_stop, t_written;
+    longint cycles, fence, fill, drain;
+    real worst = 10.0, fill_rate, fill_expected;
+    clm_tb_cmd_t command;
+    clm_tb_resp_t resp;
+    clm_tb_op op;
+    env.watchdog = 400000;
+    env.start();
+    fm.set_channel(0, 8, 0);
+
+    // The engine takes its share of the port's cycles and the releasing host's turns among the
+    // rest, so every other host keeps 1 - share / 256 of its bandwidth.
+    share = 256 * (100 - kept_pct) / 100;
+    fill_expected = real'(share) / 256.0 + (1.0 - real'(share) / 256.0) / real'(env.num_hosts);
+    fm.set_zero_share(share);
+    foreach (env.dram[p]) env.dram[p].configure(40, 40, 100);
+    for (int h = 0; h < env.num_hosts; h++) begin
+      clm_tb_ops_load load;
+      window(h, 0, 'h100 + 'h10 * h, 1);
+      for (int i = 0; i < 4; i++) env.map(h, i, 4 * h + i, 1);
+      load = add_load(h);
+      for (int i = 0; i < 4; i++) offsets_on(h, i, -1, 1, load.pool);
+    end
+    start_loads();
+    env.cycles(2000);
+    snapshot(base_start);
+    env.cycles(base_span);
+    snapshot(base_stop);
+
+    // release, timed from the write of CMD
+    snapshot(release_start);
+    t_start = env.now;
+    command.opcode = OP_RELEASE_EXTENT;
+    command.arg = '{releasing, 0, 0, 0};
+    model.propose(command, t_start, fm.tag_next);
+    op = model.proposal_op;
+    fm.push(command, tag, slverr);
+    t_written = env.now;
+    check(!slverr, "RELEASE_EXTENT refused with PSLVERR");
+    fm.wait_resp(tag, resp);
+    fm.settle(command, tag, t_start, resp, ST_OK);
+    wait_op(op, 30000, "release under load");
+    snapshot(release_stop);
+    t_stop = env.now;
+    for (int h = 0; h < env.num_hosts; h++) begin
+      real base_rate = real'(base_stop[h] - base_start[h]) / real'(base_span);
+      real rate = real'(release_stop[h] - release_start[h]) / real'(t_stop - t_start);
+      if (h == releasing) continue;
+      $display("%s: host %0d %0.3f lines a cycle before the release, %0.3f during it (%0.1f%%)",
+               env.test_name, h, base_rate, rate, 100.0 * rate / base_rate);
+      if (rate / base_rate < worst) worst = rate / base_rate;
+    end
+
+    // the fence ends where the first zero-fill write reaches memory
+    cycles = op.t_done - op.t_cmd;
+    fence = op.t_zero_first - t_written;
+    fill = op.t_zero_last - op.t_zero_first;
+    drain = op.t_done - op.t_zero_last;
+    fill_rate = real'(op.lines) / real'(op.t_zero_written - op.t_zero_first + 1);
+    $display(
+        "%s: zero-fill share %0d/256, release of 64 KiB completed in %0d cycles from the command (target 3000), lowest bandwidth kept %0.1f%% (target 80%%)",
+        env.test_name, share, cycles, 100.0 * worst);
+    $display(
+        "%s: %0d cycles of APB writes to CMD, fence %0d cycles from CMD to the first zero-fill write, zero-fill %0d cycles to the last B, completion read %0d cycles later",
+        env.test_name, t_written - op.t_cmd, fence, fill, drain);
+    $display(
+        "%s: zero-fill writes took %0.3f of the port's cycles from the first to the last, the share gives %0.3f",
+        env.test_name, fill_rate, fill_expected);
+    stop_loads();
+    env.wait_idle(50000);
+    check_none_after(op, releasing);
+    check(cycles <= 3000, $sformatf("release took %0d cycles, the target is 3000", cycles));
+    check(worst >= 0.8, $sformatf(
+          "a host kept %0.1f%% of its bandwidth, the target is 80%%", 100.0 * worst));
+  endtask
+endclass
+
 function automatic clm_tb_test clm_tb_create_test(string name, clm_tb_env env);
+  string level_tests[$] = '{
+      "random",
+      "mem_util",
+      "mem_util_mixed",
+      "fairness_64",
+      "fairness_256",
+      "release_load",
+      "release_load_one_port"
+  };
+
+  // load levels bounded by the testbench's line counts where maps stay put under traffic
+  env.sb.level_check = clm_tb_member_name(name, level_tests);
   case (name)
+    "mem_util_mixed": begin
+      clm_tb_test_mem_util_mixed t = new(env);
+      return t;
+    end
+    "release_load_one_port": begin
+      clm_tb_test_release_share t = new(env);
+      return t;
+    end
     "model_selftest": begin
       clm_tb_test_model_selftest t = new(env);
       return t;

@@ -990,10 +990,11 @@ class clm_tb_test_fence_stalled_read extends clm_tb_ops_base;
     env.wait_host(other);
     env.host[h].rready_pct = 100;
     env.wait_host(h);
+    // reads past the 64 tags wait in the input register, so their lookup follows the cut-off
     foreach (reads[i]) begin
       check(reads[i].rdata[0] != writes[i].line_data[0], $sformatf(
             "%s returned the new owner's data", reads[i].describe()));
-      if (reads[i].t_acc >= 0 && reads[i].t_acc + 8 < op.t_cmd) begin
+      if (reads[i].t_acc >= 0 && reads[i].t_acc + 8 < op.t_cmd && i < 64) begin
         check(reads[i].rresp[0] == RESP_OKAY && reads[i].rdata[0] == old[i], $sformatf(
               "%s, accepted before the release, did not return the old line", reads[i].describe()));
       end else begin
@@ -1035,9 +1036,10 @@ class clm_tb_test_read_capacity extends clm_tb_ops_base;
     $display(
         "read_capacity: with RREADY low the host took %0d single-line reads and %0d four-line reads",
         single, wide);
-    check(single == 64, $sformatf(
-          "%0d single-line reads accepted, 64 tags and 64 reorder lines expected", single));
-    check(wide == 16, $sformatf("%0d four-line reads accepted, 64 reorder lines hold 16", wide));
+    check(single == 66, $sformatf(
+          "%0d single-line reads accepted, 64 with a tag and 2 waiting expected", single));
+    check(wide == 18, $sformatf(
+          "%0d four-line reads accepted, 64 reorder lines hold 16 and the input register 2", wide));
   endtask
 endclass
 
@@ -1135,13 +1137,10 @@ class clm_tb_test_fairness extends clm_tb_ops_base;
   endtask
 endclass
 
-// release of 64 KiB under full load, optionally on one memory port
+// release of 64 KiB under full load
 class clm_tb_test_release_load extends clm_tb_ops_base;
-  bit one_port;
-
-  function new(clm_tb_env env, bit one_port);
+  function new(clm_tb_env env);
     super.new(env);
-    this.one_port = one_port;
   endfunction
 
   task automatic body();
@@ -1154,7 +1153,6 @@ class clm_tb_test_release_load extends clm_tb_ops_base;
     clm_tb_op op;
     env.watchdog = 400000;
     env.start();
-    if (one_port) fm.set_channel(0, 8, 0);
     foreach (env.dram[p]) env.dram[p].configure(40, 40, 100);
     for (int h = 0; h < env.num_hosts; h++) begin
       clm_tb_ops_load load;
@@ -1193,6 +1191,326 @@ class clm_tb_test_release_load extends clm_tb_ops_base;
     check(cycles <= 3000, $sformatf("release took %0d cycles, the target is 3000", cycles));
     check(worst >= 0.8, $sformatf(
           "a host kept %0.1f%% of its bandwidth, the target is 80%%", 100.0 * worst));
+  endtask
+endclass
+
+// helpers of the reset tests
+class clm_tb_reset_base extends clm_tb_ops_base;
+  clm_tb_traffic gens[$];
+
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic start_traffic(int first_host);
+    for (int h = first_host; h < env.num_hosts; h++) begin
+      clm_tb_traffic g = new(env, h);
+      g.count = 100000;
+      g.max_outstanding = 10;
+      g.hot_bytes = 4096;
+      gens.push_back(g);
+      env.host[h].rready_pct = 80;
+      env.host[h].bready_pct = 80;
+      fork
+        g.run();
+      join_none
+    end
+  endtask
+
+  task automatic stop_traffic();
+    foreach (gens[i]) gens[i].stop = 1;
+    foreach (gens[i]) while (!gens[i].done) @(posedge env.apb.clk);
+    gens.delete();
+  endtask
+
+  // waits until every memory port holds a transfer
+  task automatic wait_memory_busy();
+    longint t_end = env.now + 20000;
+    bit busy = 0;
+    while (!busy) begin
+      busy = 1;
+      foreach (env.dram[p]) if (env.dram[p].outstanding() == 0) busy = 0;
+      if (env.now > t_end) sb.fail("the memory ports never all held a transfer");
+      @(posedge env.apb.clk);
+    end
+  endtask
+
+  // nothing held at any memory port from the first edge of the reset on
+  task automatic check_memory_dropped(int count);
+    repeat (count) begin
+      @(negedge env.apb.clk);
+      foreach (env.dram[p])
+      if (env.dram[p].outstanding() != 0)
+        sb.fail($sformatf(
+                "port %0d: DRAM model holds %0d transfers in reset", p, env.dram[p].outstanding()));
+    end
+  endtask
+
+  // every port written and read back, then random traffic again
+  task automatic after_reset(int cycles, bit remap);
+    foreach (env.dram[p]) env.dram[p].configure(5, 40, 90);
+    if (remap) begin
+      env.targets.delete();
+      map_hosts(2, 0);
+    end
+    for (int p = 0; p < env.num_ports; p++) begin
+      write_read(0, addr_on_port(0, 0, p, 3), 1);
+      write_read(0, addr_on_port(0, 1, p, 5), 2);
+    end
+    start_traffic(0);
+    env.cycles(cycles);
+    stop_traffic();
+    env.wait_idle();
+  endtask
+endclass
+
+// reset in mid-traffic with the DRAM controllers reset too, and host and APB accesses in the
+// first cycle after it
+class clm_tb_test_reset_first_cycle extends clm_tb_reset_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    clm_tb_req first_read, first_write;
+    addr_t addr0, addr1;
+    bit [31:0] value;
+    bit slverr;
+    env.watchdog = 300000;
+    env.start();
+    map_hosts(2, 0);
+    addr0 = env.addr_of(0, 0, 64'h1C0);
+    addr1 = env.addr_of(1, 1, 64'h300);
+    foreach (env.dram[p]) begin
+      env.dram[p].configure(5, 60, 80);
+      env.dram[p].w_ready_pct = 30;
+    end
+    start_traffic(2);
+    for (int i = 0; i < 8; i++) begin
+      void'(env.host[0].read(i % 4, env.addr_of(0, i % 2, 64'h40 * i)));
+      void'(env.host[1].write(i % 4, env.addr_of(1, i % 2, 64'h80 * i), 1));
+    end
+    env.cycles(300);
+    wait_sent(0);
+    wait_sent(1);
+    wait_memory_busy();
+
+    // hosts 0 and 1 present a new request in the first cycle after the reset, gaps off
+    env.host[0].gap_pct = 0;
+    env.host[1].gap_pct = 0;
+    env.assert_reset();
+    check_memory_dropped(5);
+    env.cycles(1);
+    first_read  = env.host[0].read(5, addr0);
+    first_write = env.host[1].write(6, addr1, 1);
+    env.release_reset();
+
+    // the APB setup phase in the same cycle
+    fm.lock();
+    env.apb.psel = 1;
+    env.apb.penable = 0;
+    env.apb.pwrite = 0;
+    env.apb.paddr = 12'(REG_ID);
+    @(negedge env.apb.clk);
+    env.apb.penable = 1;
+    @(posedge env.apb.clk);
+    value  = env.apb.prdata;
+    slverr = env.apb.pslverr;
+    @(negedge env.apb.clk);
+    fm.idle_bus();
+    fm.unlock();
+    check(value == ID_VALUE && !slverr, $sformatf(
+          "ID read in the first cycle after reset gave 0x%08h, PSLVERR %0d", value, slverr));
+    check(first_read.t_issue == env.t_release - 1 && first_write.t_issue == env.t_release - 1,
+          $sformatf(
+          "host requests shown at cycles %0d and %0d, reset released at %0d",
+          first_read.t_issue + 1,
+          first_write.t_issue + 1,
+          env.t_release
+          ));
+
+    env.init();
+    env.wait_host(0);
+    env.wait_host(1);
+    check(first_read.rresp.size() == 1 && first_read.rresp[0] == RESP_DECERR,
+          "the read of the first cycle after reset sees no window");
+    check(first_write.bresp == RESP_DECERR,
+          "the write of the first cycle after reset sees no window");
+    check(first_read.t_acc == env.host[0].t_first_arready, $sformatf(
+          "the first-cycle AR accepted at %0d, ARREADY first high at %0d",
+          first_read.t_acc,
+          env.host[0].t_first_arready
+          ));
+    sb.tally("reset.first_cycle_access");
+    stop_traffic();
+    foreach (env.host[h]) env.host[h].gap_pct = 0;
+    env.wait_idle();
+    after_reset(1500, 1);
+  endtask
+endclass
+
+// R and B with ids that have no outstanding line of their kind: in reset, with the block idle
+// and beside a held read and a held write
+class clm_tb_test_stray_response extends clm_tb_reset_base;
+  int want_port[$];
+  int want_id  [$];
+
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic wait_strays(longint count);
+    longint t_end = env.now + 2000;
+    longint sent = 0;
+    while (sent < count) begin
+      sent = 0;
+      foreach (env.dram[p]) sent += env.dram[p].strays_sent;
+      if (env.now > t_end)
+        sb.fail($sformatf("the block took %0d of %0d stray responses", sent, count));
+      @(posedge env.apb.clk);
+    end
+  endtask
+
+  function int free_id(ref int used[$]);
+    int id;
+    do id = env.rng.below(TRACKERS); while (clm_tb_member(id, used));
+    used.push_back(id);
+    return id;
+  endfunction
+
+  // entries with the all-ones address must be memory errors of host 0 with a stray's port and id;
+  // the scoreboard matches the others
+  task automatic read_entries(int expected);
+    clm_tb_cmd_t c;
+    clm_tb_resp_t resp;
+    int tag;
+    bit slverr;
+    bit [31:0] lost;
+    int found = 0;
+    c.opcode = OP_READ_LOG;
+    c.arg = '{0, 0, 0, 0};
+    env.cycles(LOG_SLACK);
+    forever begin
+      longint t_lo = env.now;
+      model.propose(c, t_lo, fm.tag_next);
+      fm.push(c, tag, slverr);
+      fm.wait_resp(tag, resp);
+      fm.settle(c, tag, t_lo, resp, -1);
+      if (resp.status == ST_LOG_EMPTY) break;
+      if (resp.data[1] != '1 || resp.data[2][19:0] != '1) continue;
+      found++;
+      check(resp.data[0][1:0] == EVT_MEM_ERROR && resp.data[0][7:4] == 0, $sformatf(
+            "stray response logged as 0x%08h", resp.data[0]));
+      begin
+        bit matched = 0;
+        foreach (want_id[i]) begin
+          if (matched || want_id[i] != int'(resp.data[0][23:16]) ||
+              want_port[i] != int'(resp.data[0][10:8]))
+            continue;
+          want_id.delete(i);
+          want_port.delete(i);
+          matched = 1;
+        end
+        check(matched, $sformatf(
+              "log entry of port %0d id %0d names no stray response",
+              resp.data[0][10:8],
+              resp.data[0][23:16]
+              ));
+      end
+    end
+    fm.read_ok(REG_LOST, lost);
+    sb.log_account(longint'(lost));
+    check(found == expected && lost == 0, $sformatf(
+          "%0d log entries and %0d lost for %0d stray responses", found, lost, expected));
+  endtask
+
+  task automatic body();
+    int used[$];
+    clm_tb_req wr_req, rd_req;
+    longint t_end;
+    longint total = 0;
+    env.watchdog = 300000;
+    env.start();
+    map_hosts(2, 0);
+    foreach (env.dram[p]) env.dram[p].configure(5, 60, 80);
+    start_traffic(0);
+    env.cycles(400);
+    wait_memory_busy();
+
+    // strays while the reset is held are discarded without a log entry
+    env.assert_reset();
+    check_memory_dropped(2);
+    foreach (env.dram[p]) begin
+      used.delete();
+      env.dram[p].send_stray_r(free_id(used), env.rng.line(), RESP_SLVERR, 1);
+      env.dram[p].send_stray_b(free_id(used), RESP_SLVERR);
+    end
+    total += 2 * env.num_ports;
+    wait_strays(total);
+    env.cycles(2);
+    env.release_reset();
+    env.init();
+    stop_traffic();
+    env.wait_idle();
+    env.targets.delete();
+    map_hosts(2, 0);
+    read_entries(0);
+
+    // with the block idle no id has a line outstanding; one port at a time, so that none is lost
+    foreach (env.dram[p]) begin
+      clm_tb_dram d = env.dram[p];
+      int id;
+      used.delete();
+      for (int kind = 0; kind < 7; kind++) begin
+        id = free_id(used);
+        case (kind)
+          0: d.send_stray_r(id, env.rng.line(), RESP_OKAY, 0);
+          1: d.send_stray_r(id, env.rng.line(), RESP_OKAY, 1);
+          2: d.send_stray_r(id, env.rng.line(), RESP_SLVERR, 0);
+          3: d.send_stray_b(id, RESP_OKAY);
+          4: d.send_stray_b(id, RESP_SLVERR);
+          5: d.send_stray_r(id, '0, RESP_OKAY, 0);
+          default: d.send_stray_b(used[5], RESP_OKAY);
+        endcase
+        want_port.push_back(p);
+        want_id.push_back((kind == 6) ? used[5] : id);
+        total++;
+        wait_strays(total);
+        env.cycles(3);
+      end
+    end
+    env.cycles(200);
+    foreach (env.host[h])
+      check(sb.outstanding[h] == 0 && env.host[h].idle(), $sformatf("host %0d not idle", h));
+    read_entries(7 * env.num_ports);
+
+    // an R on the id of a write waiting for its B, and a B on the id of a read waiting for its R
+    env.dram[0].hold_r = 1;
+    env.dram[0].hold_b = 1;
+    wr_req = env.host[0].write(3, addr_on_port(0, 0, 0, 7));
+    rd_req = env.host[0].read(3, addr_on_port(0, 1, 0, 9));
+    t_end = env.now + 2000;
+    while (env.dram[0].wr.size() == 0 || env.dram[0].rd.size() == 0) begin
+      if (env.now > t_end) sb.fail("the held write and read did not reach port 0");
+      @(posedge env.apb.clk);
+    end
+    want_port = {0, 0};
+    want_id   = {env.dram[0].wr_id[0], env.dram[0].rd_id[0]};
+    env.dram[0].send_stray_r(env.dram[0].wr_id[0], env.rng.line(), RESP_OKAY, 0);
+    env.dram[0].send_stray_b(env.dram[0].rd_id[0], RESP_OKAY);
+    total += 2;
+    wait_strays(total);
+    env.cycles(20);
+    check(!rd_req.done, "the held read was answered before memory returned its R");
+    env.dram[0].hold_r = 0;
+    env.dram[0].hold_b = 0;
+    env.wait_host(0);
+    check(wr_req.bresp == RESP_OKAY && rd_req.outcome == OUT_MEMORY && rd_req.rresp[0] == RESP_OKAY,
+          "the held requests answered after the stray responses");
+    read_entries(2);
+
+    // the block keeps working with correct data
+    after_reset(2000, 0);
   endtask
 endclass
 
@@ -1259,11 +1577,19 @@ function automatic clm_tb_test clm_tb_create_ops_test(string name, clm_tb_env en
       return t;
     end
     "release_load": begin
-      clm_tb_test_release_load t = new(env, 0);
+      clm_tb_test_release_load t = new(env);
       return t;
     end
-    "release_load_one_port": begin
-      clm_tb_test_release_load t = new(env, 1);
+    "reset_first_cycle": begin
+      clm_tb_test_reset_first_cycle t = new(env);
+      return t;
+    end
+    "stray_response": begin
+      clm_tb_test_stray_response t = new(env);
+      return t;
+    end
+    "churn": begin
+      clm_tb_test_churn t = new(env);
       return t;
     end
     default: return null;

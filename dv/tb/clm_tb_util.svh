@@ -86,6 +86,11 @@ function automatic bit clm_tb_member(int value, int set[$]);
   return 0;
 endfunction
 
+function automatic bit clm_tb_member_name(string value, string set[$]);
+  foreach (set[i]) if (set[i] == value) return 1;
+  return 0;
+endfunction
+
 // failures end the run at once through $fatal
 function automatic void clm_tb_fail(string message);
   $display("FAIL %0t %s", $time, message);
