@@ -10,9 +10,10 @@ export PARAMS_large PARAMS_small
 
 LINT_BUILDS := $(BUILDS:%=lint-%)
 ELAB_BUILDS := $(BUILDS:%=elab-%)
+SYNTH_BUILDS := synth-small synth-large
 
-.PHONY: all lint test elab model formal mutants mutants-draw format-check clean
-.PHONY: $(LINT_BUILDS) $(ELAB_BUILDS)
+.PHONY: all lint test coverage elab model formal mutants mutants-draw format-check synth synth-unit pnr clean
+.PHONY: $(LINT_BUILDS) $(ELAB_BUILDS) $(SYNTH_BUILDS)
 
 all: lint test elab
 
@@ -25,10 +26,19 @@ $(LINT_BUILDS): lint-%:
 	verilator --lint-only -Wall rtl/clm_lint.vlt --top-module $(TOP) -f $(RTL_F) $(PARAMS_$*)
 	slang $(SLANG_FLAGS) --top $(TOP) -f $(RTL_F) $(PARAMS_$*)
 
+# test builds with coverage, so make coverage reads the runs of make test
 test:
-	bash scripts/run_tests.sh -o $(BUILD)/test -j $(JOBS)
+	bash scripts/run_tests.sh -o $(BUILD)/test -j $(JOBS) -c
+
+coverage: test
+	@rm -rf $(BUILD)/coverage
+	@mkdir -p $(BUILD)/coverage
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/test/coverage/*.dat
+	verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 $(BUILD)/coverage/merged.dat
+	python3 scripts/coverage.py $(BUILD)/test $(BUILD)/coverage/merged.dat $(BUILD)/coverage/report.txt
 
 elab: $(ELAB_BUILDS)
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/ready_paths.log -s scripts/ready_paths.ys && echo "elab: no path from an AR, AW or W payload input to ARREADY or AWREADY"
 
 $(ELAB_BUILDS): elab-%:
 	@mkdir -p $(BUILD)/elab
@@ -48,8 +58,9 @@ formal:
 mutants:
 	python3 scripts/mutants.py run --out $(BUILD)/mutants -j $(JOBS)
 
+# a table that holds rows takes only added rows, for example make mutants-draw ADD=2
 mutants-draw:
-	python3 scripts/mutants.py draw --out $(BUILD)/mutants
+	python3 scripts/mutants.py draw --out $(BUILD)/mutants $(if $(ADD),--add $(ADD))
 
 format-check:
 	@status=0; \
@@ -58,6 +69,97 @@ format-check:
 	    { echo "$${msg:-$$f: verible failed}"; status=1; }; \
 	done; \
 	exit $$status
+
+# yosys abc can hang under a long TMPDIR, and the flow runs its two yosys outputs twice under -j
+ORFS = TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+# timing runs in OpenSTA on the yosys netlists, in the flow's environment
+ORFS_STA = $(ORFS) OPENROAD_CMD='sta -exit' RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta run
+NETLIST = results/asap7/$(1)/base/1_2_yosys.v
+SYNTH_HOME = $(abspath $(BUILD))/syn
+SYNTH_UNITS := clm_host_port clm_mem_port clm_mgmt clm_qos clm_extent_map clm_maint clm_pull_net clm_ret_xbar
+# the top level times the host port through a timing model of its netlist, so that sixteen
+# copies of it are not linked flat
+SYNTH_MODELS := clm_host_port
+LARGE_UNITS := $(SYNTH_UNITS:%=synth-large-%)
+LARGE_NETLISTS = $(SYNTH_HOME)/large/$(call NETLIST,clm_pmc) $(foreach unit, \
+  $(filter-out $(SYNTH_MODELS),$(SYNTH_UNITS)),$(SYNTH_HOME)/large/units/$(unit)/$(call NETLIST,$(unit)))
+.PHONY: $(LARGE_UNITS)
+
+# a build whose timing fails stops make, so make -k synth runs the other build too
+synth: $(SYNTH_BUILDS)
+
+synth-small:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	$(ORFS) WORK_HOME=$(SYNTH_HOME)/small SYNTH_PARAMS='$(subst =, ,$(PARAMS_small:-G%=%))' \
+	  $(SYNTH_HOME)/small/$(call NETLIST,clm_pmc)
+	$(ORFS_STA) WORK_HOME=$(SYNTH_HOME)/small SYNTH_NETLISTS=$(SYNTH_HOME)/small/$(call NETLIST,clm_pmc)
+
+# yosys maps every instance on its own, so the large build would take hours in one run. Every
+# unit is synthesized alone at full size and the top level links its netlist into every instance.
+synth-large: $(LARGE_UNITS)
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	$(ORFS) WORK_HOME=$(SYNTH_HOME)/large SYNTH_BLACKBOXES='$(SYNTH_UNITS)' \
+	  $(SYNTH_HOME)/large/$(call NETLIST,clm_pmc)
+	$(ORFS_STA) WORK_HOME=$(SYNTH_HOME)/large SYNTH_MODELS='$(SYNTH_MODELS)' \
+	  SYNTH_NETLISTS='$(LARGE_NETLISTS)'
+
+# a model unit's own timing is judged with the top level, so its failure does not stop make here
+$(LARGE_UNITS): synth-large-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	$(ORFS) WORK_HOME=$(SYNTH_HOME)/large/units/$* SYNTH_TOP=$* $(SYNTH_HOME)/large/units/$*/$(call NETLIST,$*)
+	$(if $(filter $*,$(SYNTH_MODELS)),-$(ORFS_STA) WORK_HOME=$(SYNTH_HOME)/large/units/$* SYNTH_TOP=$* \
+	  SYNTH_MODEL=1 SYNTH_NETLISTS=$(SYNTH_HOME)/large/units/$*/$(call NETLIST,$*))
+
+# one unit at its default parameters, for example make synth-unit UNIT=clm_tracker
+synth-unit:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	@test -n "$(UNIT)" || { echo "synth-unit: name the module with UNIT=" >&2; exit 1; }
+	$(ORFS) WORK_HOME=$(SYNTH_HOME)/$(UNIT) SYNTH_TOP=$(UNIT) $(SYNTH_HOME)/$(UNIT)/$(call NETLIST,$(UNIT))
+	$(ORFS_STA) WORK_HOME=$(SYNTH_HOME)/$(UNIT) SYNTH_TOP=$(UNIT) \
+	  SYNTH_NETLISTS=$(SYNTH_HOME)/$(UNIT)/$(call NETLIST,$(UNIT))
+
+# layout runs outside CI, one flow per unit, the host port alone and last because it is the
+# largest, for example make -j2 pnr BUILD=...
+PNR_HOME = $(abspath $(BUILD))/pnr
+PNR_SMALL_UNITS := clm_maint clm_qos clm_mgmt clm_ret_xbar clm_pull_net clm_extent_map clm_mem_port
+PNR_UNITS := $(PNR_SMALL_UNITS) clm_host_port
+.PHONY: pnr $(PNR_UNITS:%=pnr-%)
+
+pnr: pnr-clm_host_port
+	python3 scripts/pnr_report.py $(PNR_HOME) $(PNR_UNITS)
+
+# a unit that misses is judged by pnr_report.py, so the other units still run
+pnr-clm_host_port: $(PNR_SMALL_UNITS:%=pnr-%)
+
+# units past what one flow run can hold on this machine are laid out smaller, qos with two of its
+# port arbiters (each at full size) and the others at the small build
+PNR_SMALL_PARAMS := $(subst =, ,$(PARAMS_small:-G%=%))
+PNR_PARAMS_clm_qos := NUM_PORTS 2
+PNR_PARAMS_clm_mgmt := $(PNR_SMALL_PARAMS)
+PNR_PARAMS_clm_ret_xbar := $(PNR_SMALL_PARAMS)
+PNR_PARAMS_clm_pull_net := $(PNR_SMALL_PARAMS)
+
+$(PNR_UNITS:%=pnr-%): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	-$(ORFS) WORK_HOME=$(PNR_HOME)/$* SYNTH_TOP=$* SYNTH_PARAMS='$(PNR_PARAMS_$*)' finish
+
+# the small build's netlist resets to known control outputs and passes the smoke test
+.PHONY: gates
+gates:
+	@test -n "$(FLOW_HOME)" || { echo "gates: FLOW_HOME is not set" >&2; exit 1; }
+	bash syn/gates.sh $(SYNTH_HOME)/small/$(call NETLIST,clm_pmc) $(abspath $(BUILD))/gates
+
+# churn on seeds 1 to REGRESS_SEEDS in both builds, outside make test; a failing seed fails the target
+REGRESS_SEEDS ?= 20
+.PHONY: regress
+regress:
+	-bash scripts/run_tests.sh -o $(BUILD)/regress -j $(JOBS) $(BUILDS:%=top:churn:%:1)
+	@for build in $(BUILDS); do for seed in $$(seq 1 $(REGRESS_SEEDS)); do echo $$build $$seed; done; done | \
+	xargs -P $(JOBS) -L 1 sh -c 'log=$(BUILD)/regress/logs/churn-$$0-$$1.log; \
+	  timeout 900 $(BUILD)/regress/top/$$0/sim +test=churn +seed=$$1 +verilator+rand+reset+2 \
+	    +verilator+seed+$$1 > $$log 2>&1 && [ $$(grep -cx "PASS churn" $$log) -eq 1 ] && \
+	    ! grep -q "%Error" $$log && echo "churn $$0 seed $$1 PASS" || \
+	    { echo "churn $$0 seed $$1 FAIL, log $$log"; exit 1; }'
 
 clean:
 	rm -rf $(BUILD)

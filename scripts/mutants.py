@@ -20,6 +20,8 @@ COUNT = 30
 SEED = "clm-mutants-1"
 MAX_WAIVED = 2
 RAM_MODELS = {"clm_ram_1p", "clm_ram_1r1w"}
+# testbenches that take longest to build start first
+SLOW = {"clm_host_port": 3, "clm_mem_port": 2, "clm_mgmt": 2, "clm_port_arb": 1}
 COLUMNS = ["id", "file", "line", "unit", "test", "class", "operator", "old", "new"]
 HEADER = (
     "# Deliberate test bugs. Each row plants one fault in a copy of the RTL tree under build/,\n"
@@ -249,7 +251,8 @@ def draw(args):
     table = ROOT / args.table
     rows = read_table(table)
     if rows and not args.add:
-        sys.exit(f"mutants: {args.table} holds {len(rows)} rows; a later draw only adds (--add N)")
+        sys.exit(f"mutants: {args.table} holds {len(rows)} rows; "
+                 "a later draw only adds rows (make mutants-draw ADD=N)")
     count = args.add or COUNT
     taken = {(r["file"], int(r["line"])) for r in rows}
     pool = [c for c in candidates() if (c[0], c[1]) not in taken]
@@ -341,10 +344,8 @@ def copy_tree(dest):
         shutil.copytree(ROOT / part, dest / part)
 
 
-def run_row(row, out):
-    work = out / row["id"]
-    tree = work / "tree"
-    copy_tree(tree)
+def plant(row, tree):
+    """Apply the row to the copy under tree; False when its line is gone."""
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
@@ -352,12 +353,42 @@ def run_row(row, out):
         # edits above the line move it; a line found once elsewhere in the file is the same line
         found = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
         if len(found) != 1:
-            return "line-gone"
+            return False
         number = found[0]
     text = lines[number - 1]
     indent = text[: len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    return True
+
+
+def prove_row(row, out, proof):
+    """Run the equivalence proof of a waived row: proved, not-proved or line-gone."""
+    work = out / row["id"] / "eqy"
+    if work.exists():
+        shutil.rmtree(work)
+    tree = work / "tree"
+    tree.mkdir(parents=True)
+    for part in ("rtl", "formal"):
+        shutil.copytree(ROOT / part, tree / part)
+    shutil.copytree(ROOT / "rtl", tree / "mutant/rtl")
+    if not plant(row, tree / "mutant"):
+        return "line-gone"
+    with open(work / "eqy.log", "w") as log:
+        command = ["eqy", "-f", "-j", "2", "-d", str(work / "proof"), str(proof.relative_to(ROOT))]
+        done = subprocess.run(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT)
+    text = (work / "eqy.log").read_text(errors="replace")
+    shutil.rmtree(tree)
+    proved = done.returncode == 0 and "Successfully proved designs equivalent" in text
+    return "proved" if proved else "not-proved"
+
+
+def run_row(row, out):
+    work = out / row["id"]
+    tree = work / "tree"
+    copy_tree(tree)
+    if not plant(row, tree):
+        return "line-gone"
     status = run_test(tree, work / "test", row["test"])
     shutil.rmtree(tree)
     return {"PASS": "survived", "FAIL": "killed", "TIMEOUT": "timeout"}.get(
@@ -383,23 +414,33 @@ def run(args):
         print("mutants: no enabled unit, nothing run")
         return 0
 
-    # the named tests must pass on the unchanged tree, or a failure says nothing about the mutant
+    # the named tests must pass on the unchanged tree, or a failure says nothing about the mutant;
+    # the unchanged runs share the pool with the rows, the slowest testbenches first
     keys = sorted({r["test"] for r in active if r["test"] != "-"})
+    todo = sorted((r for r in active if r["test"] != "-"),
+                  key=lambda r: (-SLOW.get(r["test"].split(":")[1], 0), r["id"]))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        runs = pool.map(lambda k: run_test(ROOT, out / "baseline" / k.replace(":", "_"), k), keys)
-        baseline = dict(zip(keys, runs))
+        baseline = {k: pool.submit(run_test, ROOT, out / "baseline" / k.replace(":", "_"), k)
+                    for k in keys}
+        rows = {r["id"]: pool.submit(run_row, r, out) for r in todo}
+        # a waiver that names a proof holds only while the proof passes; the proofs take most of
+        # an hour, so they run only when asked
+        proofs = {}
+        for r in active:
+            found = sorted((ROOT / "formal/eqy").glob(f"{r['id']}_*.eqy"))
+            if args.prove and r["id"] in waived and found:
+                proofs[r["id"]] = pool.submit(prove_row, r, out, found[0])
+        baseline = {k: f.result() for k, f in baseline.items()}
+        done = {i: f.result() for i, f in rows.items()}
+        proved = {i: f.result() for i, f in proofs.items()}
     results = {}
-    todo = []
     for r in active:
         if r["test"] == "-":
             results[r["id"]] = "no-test"
         elif baseline[r["test"]] != "PASS":
             results[r["id"]] = "baseline-" + baseline[r["test"]].lower()
         else:
-            todo.append(r)
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for r, status in zip(todo, pool.map(lambda r: run_row(r, out), todo)):
-            results[r["id"]] = status
+            results[r["id"]] = done[r["id"]]
 
     counts = {}
     print(f"\n{'id':5} {'unit':14} {'line':30} {'operator':15} {'test':28} result")
@@ -407,8 +448,14 @@ def run(args):
         status = results[r["id"]]
         counts[status] = counts.get(status, 0) + 1
         note = ""
-        if status == "survived" and r["id"] in waived:
-            note = f"waived: {waived[r['id']]}"
+        if status == "survived" and proved.get(r["id"], "proved") != "proved":
+            note = f"waiver's equivalence proof: {proved[r['id']]}, log under {out}"
+            failed = True
+        elif status == "survived" and r["id"] in waived:
+            proof = " (eqy proof passes)" if r["id"] in proved else ""
+            if args.prove and r["id"] not in proved:
+                proof = " (no eqy proof)"
+            note = f"waived{proof}: {waived[r['id']]}"
         elif status != "killed":
             failed = True
         elif r["id"] in waived:
@@ -431,6 +478,7 @@ def main():
     parser.add_argument("--table", default=str(TABLE.relative_to(ROOT)), help="mutant table")
     parser.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
     parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--prove", action="store_true", help="run the eqy proofs of waived rows")
     args = parser.parse_args()
     if args.mode == "draw":
         draw(args)

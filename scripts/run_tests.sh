@@ -1,17 +1,20 @@
 #!/usr/bin/env bash
-# usage: scripts/run_tests.sh [-C tree] [-o outdir] [-j jobs] [key ...]
+# usage: scripts/run_tests.sh [-C tree] [-o outdir] [-j jobs] [-c] [key ...]
 # a key names one list row: unit:<name>:<seed> or top:<name>:<build>:<seed>
+# -c builds with line and branch coverage and writes one coverage file per row under outdir/coverage
 set -euo pipefail
 
 self=$(readlink -f "$0")
 root=.
 out=build/test
 jobs=${JOBS:-$(nproc)}
-while getopts C:o:j: opt; do
+coverage=0
+while getopts C:o:j:c opt; do
   case $opt in
     C) root=$OPTARG ;;
     o) out=$OPTARG ;;
     j) jobs=$OPTARG ;;
+    c) coverage=1 ;;
     *) exit 2 ;;
   esac
 done
@@ -22,11 +25,18 @@ out=$(cd "$out" && pwd)
 
 unit_list=dv/tests/cases/unit_tests.txt
 top_list=dv/tests/cases/top_tests.txt
-build_timeout=${BUILD_TIMEOUT:-1800}
+build_timeout=${BUILD_TIMEOUT:-3600}
 vflags=(--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal)
 
 # -O1 builds the large top in about 60% of the time of the default -Os and simulates as fast
 vflags+=(-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1")
+# coverage counts the design only, so the testbench is left uninstrumented and runs at full speed
+if [[ $coverage -eq 1 ]]; then
+  [[ -f $out/coverage.vlt ]] ||
+    printf '`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "formal/*"\n' \
+      > "$out/coverage.vlt"
+  vflags+=(--coverage-line "$out/coverage.vlt")
+fi
 
 # build one unit testbench or one top-level build
 build_one() {
@@ -60,8 +70,9 @@ build_one() {
       return 0
     fi
   done
+  # verilator drops its own -j under a make jobserver, so the build leaves the schedule's one
   local rc=0
-  (cd "$root" && timeout -k 10 "$build_timeout" verilator "${vflags[@]}" \
+  (cd "$root" && timeout -k 10 "$build_timeout" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL verilator "${vflags[@]}" \
     --build-jobs "$bjobs" --verilate-jobs "$bjobs" --top-module "$top" -f "$flist" "${params[@]}" \
     --Mdir "$dir" -o sim) > "$dir/build.log" 2>&1 || rc=$?
   if [[ $rc -eq 0 && -x $dir/sim ]]; then
@@ -86,6 +97,7 @@ run_one() {
     label=$name
     args=("+test=$name" "+seed=$seed" +verilator+rand+reset+2 "+verilator+seed+$seed")
   fi
+  [[ $coverage -eq 0 ]] || args+=("+verilator+coverage+file+$out/coverage/$key.dat")
   log=$out/logs/$key.log
   local start=$SECONDS
   status=$(cat "$dir/build.status" 2>/dev/null || echo FAIL)
@@ -110,10 +122,13 @@ case ${1:-} in
   _build) build_one "$2"; exit 0 ;;
   _run) run_one "$2"; exit 0 ;;
 esac
+copts=()
+[[ $coverage -eq 0 ]] || copts=(-c)
 
 # read both lists into one row file per key
-rm -rf "$out/rows" "$out/results" "$out/logs"
+rm -rf "$out/rows" "$out/results" "$out/logs" "$out/coverage"
 mkdir -p "$out/rows" "$out/results" "$out/logs"
+[[ $coverage -eq 0 ]] || mkdir -p "$out/coverage"
 keys=()
 bad=0
 parse_list() {
@@ -166,16 +181,44 @@ if [[ ${#keys[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# build each testbench once, then run every row
-builds=()
-for key in "${keys[@]}"; do
+# build each testbench once and run its rows, longest time-outs first; make starts every build
+# before it runs a row of a finished one, so a unit testbench builds and runs in one job
+mapfile -t order < <(for key in "${keys[@]}"; do
+  IFS=$'\t' read -r _ _ _ _ timeout _ < "$out/rows/$key"
+  printf '%s\t%s\n' "$timeout" "$key"
+done | sort -t$'\t' -k1,1nr -s | cut -f2)
+runner="bash $self -C $root -o $out -j $jobs ${copts[*]}"
+declare -A target_of=() recipe_of=() dep_of=()
+goals=()
+for i in "${!order[@]}"; do
+  key=${order[$i]}
   IFS=: read -r kind name rest <<< "$key"
-  [[ $kind == unit ]] && builds+=("unit:$name") || builds+=("top:${rest%%:*}")
+  if [[ $kind == unit ]]; then
+    build=unit:$name
+    if [[ -z ${target_of[$build]:-} ]]; then
+      target_of[$build]=unit$i
+      recipe_of[unit$i]="\t@$runner _build $build\n"
+      goals+=("unit$i")
+    fi
+    recipe_of[${target_of[$build]}]+="\t@$runner _run $key\n"
+  else
+    build=top:${rest%%:*}
+    if [[ -z ${target_of[$build]:-} ]]; then
+      target_of[$build]=build$i
+      recipe_of[build$i]="\t@$runner _build $build\n"
+    fi
+    recipe_of[run$i]="\t@$runner _run $key\n"
+    dep_of[run$i]=${target_of[$build]}
+    goals+=("run$i")
+  fi
 done
-printf '%s\n' "${builds[@]}" | sort -u |
-  xargs -P "$jobs" -I{} bash "$self" -C "$root" -o "$out" -j "$jobs" _build {} || true
-printf '%s\n' "${keys[@]}" |
-  xargs -P "$jobs" -I{} bash "$self" -C "$root" -o "$out" -j "$jobs" _run {} || true
+{
+  printf 'all:%s\n' "$(printf ' %s' "${goals[@]}")"
+  for target in "${!recipe_of[@]}"; do
+    printf '%s: %s\n%b' "$target" "${dep_of[$target]:-}" "${recipe_of[$target]}"
+  done
+} > "$out/schedule.mk"
+make -s -k -j "$jobs" -f "$out/schedule.mk" all || true
 
 # summary
 passed=0
