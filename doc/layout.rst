@@ -1,0 +1,267 @@
+Colima-PMC layout
+=================
+
+The block is laid out with the OpenROAD flow scripts on ASAP7 (RVT cells,
+fakeram7 and fakeregfile macros) at 320 MHz, a 3,125 ps period on ``i_clk``.
+The large build is far past the 40,000 cells that one flow run can place and
+route on the build machine, so the flow takes the block one unit at a time.
+Every unit is synthesized on its own as the top module and runs the whole
+flow from synthesis to the final report, at the large build's parameters
+where one run can hold it. Every run reads the same configuration
+(``syn/config.mk``, with ``SYNTH_TOP`` naming the unit) and the same
+constraints (``syn/constraint.sdc``).
+
+``make pnr BUILD=<folder>`` runs the units in the order of the table below,
+two at a time under ``make -j2``, and the host port alone after the others.
+It then runs ``scripts/pnr_report.py``, which prints one line per unit and
+fails when a report, a section of a report or a parsable line is missing, or
+when a unit misses the passing condition. The target is not part of CI.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size laid out
+     - Contents
+   * - ``clm_maint``
+     - large build
+     - maintenance engine and its walkers
+   * - ``clm_qos``
+     - 16 hosts, 2 memory ports
+     - token buckets, levels and two of the port arbiters
+   * - ``clm_mgmt``
+     - small build
+     - APB mailbox, command engine, error log and configuration
+   * - ``clm_ret_xbar``
+     - small build
+     - return crossbar (memory ports to hosts)
+   * - ``clm_pull_net``
+     - small build
+     - write-data pull network (hosts to memory ports)
+   * - ``clm_extent_map``
+     - large build
+     - forward maps and ownership table in fakeram7_2048x39 macros
+   * - ``clm_mem_port``
+     - not yet chosen
+     - tracker, write path and read buffer of one memory port
+   * - ``clm_host_port``
+     - not yet chosen
+     - one host port, the largest unit
+
+Six of the eight units do not fit one flow run at the large build's sizes.
+Synthesized alone at full size by the first step of ``make pnr-<unit>``, the
+memory port comes to 74,336 cells, QoS to 80,813, management to 95,103, the
+pull network to 110,602, the return crossbar to 134,370 and one host port to
+173,156 (16,660 flip-flops and 21 fakeregfile macros), against about 60,000
+cells for 18 GB in the flow. QoS is laid out with two memory ports, so each
+of its port arbiters keeps all 16 hosts and its full logic depth. Management,
+the crossbar and the pull network are laid out at the small build's
+parameters. Reduced sizes, or a split into the host port's own blocks, have
+not been chosen for the memory port and the host port, and neither has been
+laid out.
+
+The return crossbar and the pull network are laid out as separate runs,
+because the flow needs no common top for them. The top module itself (the
+wiring between units and the sixteen host ports together) is not laid out.
+
+Constraints
+-----------
+
+One clock, ``clk``, is defined on ``i_clk`` with a period of 3,125 ps. The
+ports of a unit are budgeted as if the unit sat between two registered
+neighbors. A register-to-register path that crosses between two units gets
+40% of the period in the driving unit, 20% in the repeated top-level wire and
+40% in the receiving unit. The port delays follow from that split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Value
+     - Reason
+   * - Input, maximum
+     - 1,875 ps (60%)
+     - the neighbor's 40% from its register plus 20% of wire
+   * - Input, minimum
+     - 0 ps
+     - a neighbor's register can drive the port over an abutting wire, and no
+       credit is taken for the neighbor's clock tree
+   * - Output, maximum
+     - 1,875 ps (60%)
+     - 20% of wire plus the neighbor's 40% to its register
+   * - Output, minimum
+     - -50 ps
+     - the receiving register's hold time plus the skew allowed between the
+       clock trees of two units at the fast corner
+   * - Input to output (feedthrough)
+     - 1,250 ps (40%) inside the unit
+     - one unit share, for a crossbar or grant path between registered ports
+
+A feedthrough path is the only timing exception. It is written as a maximum
+delay of 5,000 ps from the inputs to the outputs, which counts both port
+delays, so that the unit keeps 1,250 ps between its pins. The exception holds
+only where both neighbors register the ports at either end of the path, which
+the top level must keep.
+
+Flow settings
+-------------
+
+The flow runs the slow corner (``WC``, SS cells at 0.63 V and 100 C) and the
+fast corner (``BC``, FF cells at 0.77 V and 25 C). Repair aims at 20 ps of
+setup and hold slack, because the final timing uses extracted parasitics
+rather than the estimates that repair works from. Hold is repaired by the flow
+after clock tree synthesis and again after global routing.
+
+Hold repair needs far more buffers in these units than in a whole chip,
+because every input has no minimum delay and the clock pins sit behind the
+clock tree. Each input bit that reaches a register (or a macro pin) must be
+delayed by about the clock tree's insertion delay at the fast corner. The
+resizer stops hold repair with RSZ-0060 once its buffers reach 20% of the
+instances, and the flow has no setting for that share. ``syn/repair_hold.tcl``
+wraps the flow's repair call in both steps to raise it to 100%
+(``HOLD_BUFFER_PERCENT``). At 20% the return crossbar and the pull network
+both stopped in clock tree synthesis.
+
+The platform keeps the ASAP7 delay cells (``HB1xp67`` to ``HB4xp67``) out of
+the design because of their pin access. With plain buffers only, the pull
+network still stopped at the 100% limit, 13,814 buffers in, with a worst hold
+slack of -80.7 ps. Its hold repair therefore may also use the delay cells
+(``HOLD_DELAY_CELLS``). No other unit uses them.
+
+A unit whose pins need more edge than its cells need area gets a square die
+sized for its pins, placed two tracks apart on M4 and M5 with a fifth of the
+edge left for corners and power straps. Every other unit is floorplanned at
+40% core utilization with a 2 um margin and placed at a density of 0.5,
+except the extent map. Its fakeram7 macros are nearly all of its area, so its
+core is packed at 65% to keep the clock tree to the macros and their read
+wires short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pins
+     - Die
+   * - ``clm_qos`` (2 memory ports)
+     - 3,184
+     - 100 um square
+   * - ``clm_ret_xbar`` (small build)
+     - 3,196
+     - 100 um square
+   * - ``clm_pull_net`` (small build)
+     - 3,512
+     - 110 um square
+   * - ``clm_mgmt`` (small build)
+     - 4,200
+     - 130 um square
+
+Macros are placed by the flow with a 2 um halo.
+
+Passing condition
+-----------------
+
+A unit passes when every net is routed, the detailed router reports no
+violation, and the worst setup and hold slack are not negative at either
+corner, all on the final database with extracted parasitics.
+
+Results
+-------
+
+The figures below were measured by ``make pnr-<unit>`` and printed by
+``scripts/pnr_report.py``. Cells exclude fillers, tap cells and end caps, and
+area is the cell and macro area. Slack is in ps. Run time and peak memory are
+the sums and the maximum over the flow's steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Time
+     - Memory
+     - Result
+   * - ``clm_maint``
+     - 11,643
+     - 1,557
+     - 271.8
+     - 100.2
+     - 785.9
+     - 39.6
+     - 0
+     - 0
+     - 99 min
+     - 4.6 GB
+     - pass
+
+No other unit has been through the whole flow yet.
+
+QoS misses setup at the slow corner. Its run at full size (``make
+pnr-clm_qos`` before QoS was reduced) was stopped after the floorplan step,
+whose repair left a worst setup slack of -263.9 ps over about 2,850
+endpoints, with no wires yet. Timing that step's database at each corner gives
+-263.9 ps at WC and +517.6 ps at BC. The failing paths run through a port
+arbiter, from the deficit and charge registers to ``o_adm_last``,
+``o_adm_valid`` and ``o_alloc`` (32 cells deep), and from ``i_qos`` to the
+deficit, mask and current-piece registers (-249.2 ps at WC, 30 cells deep).
+Repair by sizing does not reach them, so the arbiter must be pipelined.
+
+Two units not yet laid out already miss setup at the slow corner on the
+netlist from the synthesis step of ``make pnr-<unit>`` at full size, timed
+with the constraints above and no wires. In the memory port the worst path
+runs from ``i_ret_gnt_host`` through the return path into the tracker's
+``epoch_cnt_r`` (-231.5 ps at WC, +554.5 ps at BC, 29 cells deep). In the host
+port it runs from ``i_chan`` through the channel map into ``u_lists/next_r``
+(-224.1 ps at WC, +532.2 ps at BC, 31 cells deep). Both meet the fast corner.
+
+The extent map misses after two runs, both stopped in clock tree synthesis
+when hold repair reached the resizer's buffer limit (RSZ-0060). The figures
+are the flow's own, after its setup and hold repair in that step, on
+placement estimates of the wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Floorplan
+     - Worst setup (WC)
+     - Worst hold
+     - Hold endpoints failing
+   * - first
+     - 455 um square, 40% utilization
+     - -739.7 ps
+     - -892.5 ps
+     - 805
+   * - second
+     - 358 um square, 65% utilization
+     - -272.1 ps
+     - -361.3 ps
+     - 784
+
+The worst hold paths run from the lookup inputs (for example ``i_lk_valid``)
+through a few gates to a forward-map macro's ``ce_in``. Such an input has no
+minimum delay, so every one of its paths must be padded by the clock tree's
+insertion delay to the macros, and the padding needed is past the resizer's
+buffer limit. The worst setup paths run from a forward-map macro's ``rd_out``
+across the die to ``o_upd_rdata``, which the RTL must shorten (for example
+with a register on the read data before the port).
+
+Limitations
+-----------
+
+The fakeram7 and fakeregfile macros have one timing model, which is used at
+both corners. The fast-corner library of the XOR, XNOR and half-adder cells
+does not match the slow-corner library arc for arc, and the flow warns
+STA-1111 for those arcs. How they are timed at the fast corner has not been
+checked. Because each unit is timed alone, the wiring between units is
+covered only by the port budget above, and the top level needs its own run
+once every unit meets it.

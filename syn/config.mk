@@ -1,0 +1,76 @@
+export PLATFORM = asap7
+
+ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# SYNTH_TOP picks a unit instead of the whole block, SYNTH_PARAMS holds name value pairs
+export DESIGN_NAME = $(or $(SYNTH_TOP),clm_pmc)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export VERILOG_TOP_PARAMS = $(SYNTH_PARAMS)
+export SDC_FILE = $(ROOT)/syn/constraint.sdc
+
+# the ram wrappers in syn/ build each array from macros, the ones in rtl/ stay behavioral
+RTL_FILES := $(shell cat $(ROOT)/rtl/clm_pmc.f)
+export VERILOG_FILES = $(addprefix $(ROOT)/,$(patsubst rtl/clm_ram_%,syn/clm_ram_%,$(RTL_FILES)))
+
+MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_CANONICALIZE_TCL = $(ROOT)/syn/keep.tcl
+export ADDER_MAP_FILE =
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# openroad threads, kept low because other jobs share the machine
+export NUM_CORES ?= 4
+
+# layout, taken unit by unit through SYNTH_TOP
+export PLACE_DENSITY ?= 0.5
+
+# repair aims past zero because the final timing uses extracted parasitics, not estimates
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 20
+
+# hold buffers allowed after clock tree synthesis and global routing, as a share of the instances
+export HOLD_BUFFER_PERCENT ?= 100
+export HOLD_DELAY_CELLS = $(HOLD_DELAY_CELLS_$(DESIGN_NAME))
+export PRE_CTS_TCL = $(ROOT)/syn/repair_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ROOT)/syn/repair_hold.tcl
+
+# slack, cells and routing per corner for scripts/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(ROOT)/syn/pnr_final.tcl
+
+# These units have far more pins than their cells need edge for, at the sizes that make pnr
+# lays out. The die is sized for the pins at the placer's two tracks apart on all four sides,
+# with a fifth left for corners and straps.
+PIN_DIE_clm_qos = 100
+PIN_DIE_clm_ret_xbar = 100
+PIN_DIE_clm_pull_net = 110
+PIN_DIE_clm_mgmt = 130
+PIN_DIE = $(PIN_DIE_$(DESIGN_NAME))
+
+# The fakeram7 macros are nearly all of the extent map's area. Packing its core tighter keeps the
+# clock tree to the macros and their read wires short.
+UTILIZATION_clm_extent_map = 65
+
+# The pull network's data inputs reach its output registers through a few gates, and each of
+# them needs about 150 ps of hold delay at the fast corner, past what plain buffers reach.
+HOLD_DELAY_CELLS_clm_pull_net = HB*xp67_ASAP7*
+
+ifneq ($(PIN_DIE),)
+export DIE_AREA = 0 0 $(PIN_DIE) $(PIN_DIE)
+export CORE_AREA = 2 2 $(shell expr $(PIN_DIE) - 2) $(shell expr $(PIN_DIE) - 2)
+else
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+endif

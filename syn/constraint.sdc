@@ -1,0 +1,33 @@
+current_design $::env(DESIGN_NAME)
+
+set clk_period 3125
+
+create_clock -name clk -period $clk_period [get_ports i_clk]
+
+# port budget between two units
+# A path from a register in one unit to a register in its neighbor gets 40% of the period on
+# the driving side, 20% for the repeated top-level wire and 40% on the receiving side. Each port
+# delay is therefore the neighbor's 40% plus the wire, which leaves the unit its own 40%.
+set unit_share [expr {0.4 * $clk_period}]
+set wire_share [expr {0.2 * $clk_period}]
+set io_max [expr {$unit_share + $wire_share}]
+
+# A neighbor's register can drive an input over an abutting wire, and its clock tree is not
+# taken to arrive later than this unit's, so an input is given no minimum delay.
+set in_min 0
+
+# An output must stay stable past the receiving register's hold time plus the skew allowed
+# between the clock trees of two units at the fast corner, about 50 ps in all.
+set out_min -50
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $in_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+# A path from an input straight to an output crosses the unit within the cycle (a crossbar or an
+# arbiter grant). It is taken between registered ports of both neighbors, so it gets one unit
+# share of its own, and the max delay counts the port delays as well.
+set feedthrough_share $unit_share
+set_max_delay [expr {2 * $io_max + $feedthrough_share}] -from $data_inputs -to [all_outputs]
