@@ -632,8 +632,10 @@ host until it fits. A host with a release fence pending has its old-epoch
 pieces ranked just behind zero-fill at every port.
 
 The cap is a token bucket per host, refilled every cycle by the cap up to 32
-lines and charged the line count of every AR or AW the host port accepts. The
-port accepts nothing while the bucket is negative.
+lines and charged the line count of every request that the host port takes
+from its input registers, in the cycle after it is taken. While the bucket is
+negative the port takes no request from its input registers and holds ARREADY
+and AWREADY low.
 
 The load level of a port is the number of load-level thresholds that its
 tracker entries in use plus its queued lines reach (0 to 3).

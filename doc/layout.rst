@@ -115,20 +115,18 @@ setup and hold slack, because the final timing uses extracted parasitics
 rather than the estimates that repair works from. Hold is repaired by the flow
 after clock tree synthesis and again after global routing.
 
-Hold repair needs far more buffers in these units than in a whole chip,
-because every input has no minimum delay and the clock pins sit behind the
+Hold repair needs many buffers in these units, because every input has no minimum delay and the clock pins sit behind the
 clock tree. Each input bit that reaches a register (or a macro pin) must be
 delayed by about the clock tree's insertion delay at the fast corner. The
-resizer stops hold repair with RSZ-0060 once its buffers reach 20% of the
+resizer stops with RSZ-0060 once its hold buffers reach 20% of the
 instances, and the flow has no setting for that share. ``syn/repair_hold.tcl``
-wraps the flow's repair call in both steps to raise it to 100%
-(``HOLD_BUFFER_PERCENT``). At 20% the return crossbar and the pull network
-both stopped in clock tree synthesis.
+wraps the flow's repair call after clock tree synthesis and after global
+routing to raise it to 100% (``HOLD_BUFFER_PERCENT`` in ``syn/config.mk``).
 
 The platform keeps the ASAP7 delay cells (``HB1xp67`` to ``HB4xp67``) out of
-the design because of their pin access. With plain buffers only, the pull
-network still stopped at the 100% limit, 13,814 buffers in, with a worst hold
-slack of -80.7 ps. Its hold repair therefore may also use the delay cells
+the design because of their pin access. The pull network needs up to 150 ps
+of hold delay on each of 1,200 register inputs, which plain buffers do not
+reach even at the 100% limit, so its hold repair may also use the delay cells
 (``HOLD_DELAY_CELLS``). No other unit uses them.
 
 A unit whose pins need more edge than its cells need area gets a square die
@@ -202,8 +200,38 @@ the sums and the maximum over the flow's steps.
      - 99 min
      - 4.6 GB
      - pass
+   * - ``clm_ret_xbar``
+     - 10,307
+     - 831
+     - 325.6
+     - 56.6
+     - 764.5
+     - 9.5
+     - 0
+     - 0
+     - 42 min
+     - 6.8 GB
+     - pass
 
-No other unit has been through the whole flow yet.
+The return crossbar's first run stopped in clock tree synthesis at the 20%
+hold-buffer limit (1,792 buffers in, worst hold slack -1.3 ps). The run in the
+table continued from that run's placement with the limit raised, and its hold
+repair took 2,584 buffers (27.8% more area).
+
+The pull network has no final figures yet. Its first run stopped in clock tree
+synthesis at the 20% limit (2,766 buffers in, worst hold slack -150.0 ps), and
+its second, continued from the same placement at 100%, stopped there again
+(13,814 buffers in, -80.7 ps). The third run uses the delay cells. Its hold
+repair met the margin in clock tree synthesis with 8,419 buffers (55.3% more
+area), and global routing found no setup or hold violation. Its detailed
+routing has not finished, so the unit has neither passed nor missed.
+
+Management misses after one run, which stopped in clock tree synthesis. Hold
+repair met its margin with 5,698 buffers (17.4% more area), and setup repair
+left +29.2 ps, both on placement estimates of the wires. Detailed placement
+then could not legalize 1,179 instances (DPL-0036), most of them hold buffers
+and the error log's ``hold_r`` registers. A larger die would give the buffers
+room and the delay cells would need fewer of them, but neither has been run.
 
 QoS misses setup at the slow corner. Its run at full size (``make
 pnr-clm_qos`` before QoS was reduced) was stopped after the floorplan step,
@@ -223,37 +251,50 @@ runs from ``i_ret_gnt_host`` through the return path into the tracker's
 port it runs from ``i_chan`` through the channel map into ``u_lists/next_r``
 (-224.1 ps at WC, +532.2 ps at BC, 31 cells deep). Both meet the fast corner.
 
-The extent map misses after two runs, both stopped in clock tree synthesis
-when hold repair reached the resizer's buffer limit (RSZ-0060). The figures
-are the flow's own, after its setup and hold repair in that step, on
-placement estimates of the wires.
+The extent map misses after three runs, all stopped in clock tree synthesis.
+In the first two, hold repair reached the resizer's 20% buffer limit
+(RSZ-0060). The third ran with the limit at 100% and met hold with 6,736
+buffers, after which detailed placement could not legalize 418 of them
+(DPL-0036). The figures are the flow's own, after its setup and hold repair in
+that step, on placement estimates of the wires.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Floorplan
+     - Hold buffer limit
      - Worst setup (WC)
      - Worst hold
-     - Hold endpoints failing
+     - Hold endpoints before repair
    * - first
      - 455 um square, 40% utilization
+     - 20%
      - -739.7 ps
      - -892.5 ps
      - 805
    * - second
      - 358 um square, 65% utilization
+     - 20%
      - -272.1 ps
      - -361.3 ps
      - 784
+   * - third
+     - 358 um square, 65% utilization
+     - 100%
+     - -272.1 ps
+     - +20.2 ps
+     - 784
 
-The worst hold paths run from the lookup inputs (for example ``i_lk_valid``)
-through a few gates to a forward-map macro's ``ce_in``. Such an input has no
-minimum delay, so every one of its paths must be padded by the clock tree's
-insertion delay to the macros, and the padding needed is past the resizer's
-buffer limit. The worst setup paths run from a forward-map macro's ``rd_out``
-across the die to ``o_upd_rdata``, which the RTL must shorten (for example
-with a register on the read data before the port).
+The hold paths run from the lookup inputs (for example ``i_lk_valid``) through
+a few gates to a forward-map macro's ``ce_in`` and ``addr_in``. Such an input
+has no minimum delay, so each of its paths must be padded by the clock tree's
+insertion delay to the macros, up to 423 ps before repair in the second and
+third runs. Every instance that detailed placement could not legalize in the
+third run is one of those hold buffers. The worst setup paths run from a
+forward-map macro's ``rd_out`` across the die to ``o_upd_rdata``, which the
+RTL must shorten (for example with a register on
+the read data before the port).
 
 Limitations
 -----------

@@ -62,8 +62,8 @@ PIN_DIE = $(PIN_DIE_$(DESIGN_NAME))
 # clock tree to the macros and their read wires short.
 UTILIZATION_clm_extent_map = 65
 
-# The pull network's data inputs reach its output registers through a few gates, and each of
-# them needs about 150 ps of hold delay at the fast corner, past what plain buffers reach.
+# The pull network's 1,200 data registers need up to 150 ps of hold delay each at the fast
+# corner, more than plain buffers reach within the buffer limit.
 HOLD_DELAY_CELLS_clm_pull_net = HB*xp67_ASAP7*
 
 ifneq ($(PIN_DIE),)
