@@ -162,9 +162,9 @@ for {set round 0} {$round < 3} {incr round} {
     -endpoint_path_count 1 -slack_max 1000 -sort_by_slack] {
     set start_pin [get_property $path_end startpoint]
     set end_pin [get_property $path_end endpoint]
-    set start_cell [get_cells -quiet -of_objects $start_pin]
-    if {[llength $start_cell] > 0} {
-      set start_pin $start_cell
+    # a register is named by its cell, a port by itself (its net can reach several cells)
+    if {![$start_pin is_top_level_port]} {
+      set start_pin [get_cells -of_objects $start_pin]
     }
     set from [register_name [get_full_name $start_pin]]
     set key [list $from [register_name [get_full_name $end_pin]]]
