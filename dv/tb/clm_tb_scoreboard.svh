@@ -180,6 +180,13 @@ class clm_tb_mem_event;
   clm_tb_log_exp log;
 endclass
 
+// a line of a read dropped by HOST_DOWN that may own one memory read of one of its device lines
+class clm_tb_drop_line;
+  clm_tb_req req;
+  addr_t dev[$];
+  bit settled;
+endclass
+
 // outcomes of a request
 localparam int OUT_NONE = 0;
 localparam int OUT_MEMORY = 1;
@@ -292,6 +299,7 @@ class clm_tb_scoreboard;
 
   // memory side
   clm_tb_mem_event unclaimed[addr_t][$];
+  clm_tb_drop_line drop_lines[addr_t][$];
   int version[addr_t];
   longint bver_time[addr_t][$];
   int bver_value[addr_t][$];
@@ -401,6 +409,7 @@ class clm_tb_scoreboard;
     pending.delete();
     foreach (unclaimed[d]) foreach (unclaimed[d][i]) unclaimed[d][i].stale = 1;
     unclaimed.delete();
+    drop_lines.delete();
     for (int h = 0; h < MAX_HOSTS; h++) begin
       r_cur[h] = null;
       outstanding[h] = 0;
@@ -678,6 +687,7 @@ class clm_tb_scoreboard;
     outstanding[req.host]--;
     unpend(req);
     level_settle(req);
+    if (!req.write) settle_all_drops();
     if (outcome == OUT_DECODE || outcome == OUT_ISOLATION) errors_seen++;
     if (outcome == OUT_ISOLATION) tally(req.write ? "write.isolation" : "read.isolation");
   endfunction
@@ -1004,7 +1014,8 @@ class clm_tb_scoreboard;
   // memory events
 
   // a release ends a holding at its completion, so t_late may name an earlier memory read
-  function int read_candidates(addr_t dev, longint t, clm_tb_req skip, longint t_late = -1);
+  function int read_candidates(addr_t dev, longint t, clm_tb_req skip, longint t_late = -1,
+                               int skip_host = -1);
     int dx = int'(dev >> (model.ext_log - 6));
     int count = 0;
     clm_tb_version versions[$];
@@ -1015,7 +1026,8 @@ class clm_tb_scoreboard;
       foreach (pending[key][r]) begin
         clm_tb_req req = pending[key][r];
         bit hit = 0;
-        if (req.write || req.done || req == skip || req.t_acc >= t) continue;
+        if (req.write || req.done || req == skip || req.host == skip_host || req.t_acc >= t)
+          continue;
         model.possible(req.host, req.dec.lx, req.t_acc, t, versions);
         foreach (versions[v]) begin
           if (!version_allows(versions[v], 0) || versions[v].entry.dx != dx) continue;
@@ -1063,15 +1075,18 @@ class clm_tb_scoreboard;
       foreach (unclaimed[ev.dev_line][i])
       if (unclaimed[ev.dev_line][i].t_addr < t_first) t_first = unclaimed[ev.dev_line][i].t_addr;
       candidates = read_candidates(ev.dev_line, now, null, t_first);
-      if (candidates < unclaimed[ev.dev_line].size())
+      if (candidates + drop_count(ev.dev_line) < unclaimed[ev.dev_line].size())
         fail($sformatf(
-             "port %0d read of local line 0x%0h (device line 0x%0h, dx 0x%0h): %0d unclaimed reads and only %0d host reads holding the extent",
+             "port %0d read of local line 0x%0h (device line 0x%0h, dx 0x%0h): %0d unclaimed reads and only %0d host reads holding the extent and %0d dropped read lines",
              port,
              local_line,
              ev.dev_line,
              ev.dev_line >> (model.ext_log - 6),
              unclaimed[ev.dev_line].size(),
-             candidates
+             candidates,
+             drop_count(
+                 ev.dev_line
+             )
              ));
     end
     return ev;
@@ -1249,35 +1264,30 @@ class clm_tb_scoreboard;
           break;
         end
       end
-      // a dropped read absorbs one returned memory read per line
+      // A dropped read absorbs at most one memory read per line. Reads of other hosts with equal
+      // data may claim this read's own access, so the line waits until no pending read can claim
+      // a read of its device line and then takes what is left.
       if (!req.write) begin
         for (int i = 0; i < req.nlines; i++) begin
-          bit taken = 0;
+          clm_tb_drop_line line = new();
+          line.req = req;
           foreach (versions[v]) begin
             addr_t dev;
-            if (taken || !version_allows(versions[v], 0)) continue;
+            bit known = 0;
+            if (!version_allows(versions[v], 0)) continue;
             dev = model.dev_line(versions[v].entry.dx, req.dec.logical, i);
-            if (!unclaimed.exists(dev)) continue;
+            foreach (line.dev[d]) if (line.dev[d] == dev) known = 1;
+            if (known) continue;
+            line.dev.push_back(dev);
+            drop_lines[dev].push_back(line);
 
-            // reads of other hosts with equal data may have claimed this read's own access, so
-            // only a read beyond what the pending reads of the line need is absorbed
-            begin
-              longint t_first = now;
-              foreach (unclaimed[dev][e])
-              if (unclaimed[dev][e].t_addr < t_first) t_first = unclaimed[dev][e].t_addr;
-              if (unclaimed[dev].size() <= read_candidates(dev, now, req, t_first)) continue;
-            end
+            // every admitted line of the host completed at memory before the completion
+            if (!unclaimed.exists(dev)) continue;
             foreach (unclaimed[dev][e]) begin
               clm_tb_mem_event ev = unclaimed[dev][e];
-              if (ev.t_addr <= req.t_acc) continue;
-              if (ev.t_done < 0) begin
-                if (read_candidates(dev, now, req) == 0) outstanding_events.push_back(ev);
-                continue;
-              end
-              if (ev.log != null) ev.log.optional = 1;
-              claim(ev, req);
-              taken = 1;
-              break;
+              if (ev.t_addr <= req.t_acc || ev.t_done >= 0) continue;
+              if (read_candidates(dev, now, req, -1, req.host) == 0)
+                outstanding_events.push_back(ev);
             end
           end
         end
@@ -1291,6 +1301,64 @@ class clm_tb_scoreboard;
     outstanding[req.host]--;
     unpend(req);
     level_settle(req);
+  endfunction
+
+  // unsettled dropped read lines on a device line
+  function int drop_count(addr_t dev);
+    int count = 0;
+    if (!drop_lines.exists(dev)) return 0;
+    foreach (drop_lines[dev][l]) if (!drop_lines[dev][l].settled) count++;
+    return count;
+  endfunction
+
+  // Dropped read lines take the completed reads of a device line that no pending read can claim
+  // any more, one each and in drop order. A line that finds none was never admitted.
+  function void settle_drops(addr_t dev);
+    clm_tb_drop_line waiting[$];
+    if (!drop_lines.exists(dev)) return;
+    if (unclaimed.exists(dev) && unclaimed[dev].size() > 0) begin
+      longint t_last = -1;
+      foreach (unclaimed[dev][e])
+      if (unclaimed[dev][e].t_addr > t_last) t_last = unclaimed[dev][e].t_addr;
+      if (read_candidates(dev, t_last, null) > 0) return;
+    end
+    foreach (drop_lines[dev][l]) begin
+      clm_tb_drop_line line = drop_lines[dev][l];
+      clm_tb_mem_event found = null;
+      if (line.settled) continue;
+      if (unclaimed.exists(dev)) begin
+        foreach (unclaimed[dev][e]) begin
+          clm_tb_mem_event ev = unclaimed[dev][e];
+          if (ev.t_addr > line.req.t_acc && ev.t_done >= 0) begin
+            found = ev;
+            break;
+          end
+        end
+      end
+      if (found != null) begin
+        if (found.log != null) found.log.optional = 1;
+        claim(found, line.req);
+        line.settled = 1;
+        tally("host_down.read_absorbed");
+        continue;
+      end
+      foreach (line.dev[d]) begin
+        if (line.dev[d] == dev) begin
+          line.dev.delete(d);
+          break;
+        end
+      end
+      if (line.dev.size() == 0) line.settled = 1;
+      else waiting.push_back(line);
+    end
+    if (waiting.size() == 0) drop_lines.delete(dev);
+    else drop_lines[dev] = waiting;
+  endfunction
+
+  function void settle_all_drops();
+    addr_t devs[$];
+    foreach (drop_lines[dev]) devs.push_back(dev);
+    foreach (devs[d]) settle_drops(devs[d]);
   endfunction
 
   // returns the memory events of host h still outstanding at memory, which is a failure
@@ -1311,6 +1379,7 @@ class clm_tb_scoreboard;
       end
     end
     r_cur[h] = null;
+    settle_all_drops();
   endfunction
 
   // log entries
@@ -1441,6 +1510,12 @@ class clm_tb_scoreboard;
   endfunction
 
   function void final_check();
+    settle_all_drops();
+    foreach (drop_lines[dev])
+    foreach (drop_lines[dev][l])
+    if (!drop_lines[dev][l].settled)
+      fail($sformatf(
+           "dropped %s still waits on device line 0x%0h", drop_lines[dev][l].req.describe(), dev));
     foreach (rd_q[k])
     foreach (rd_q[k][i]) fail($sformatf("no response for %s", rd_q[k][i].describe()));
     foreach (wr_q[k])
