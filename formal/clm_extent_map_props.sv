@@ -103,7 +103,7 @@ module clm_extent_map_props
     end
   end
 
-  // expected results of the accesses issued last cycle
+  // expected results of the lookups issued last cycle and the reads issued two cycles ago
   logic        [NUM_HOSTS-1:0] lk_issue;
   logic        [NUM_HOSTS-1:0] lk_issue_r;
   logic        [NUM_HOSTS-1:0] lk_epoch_expect_r;
@@ -111,26 +111,37 @@ module clm_extent_map_props
   fmap_entry_t                 lk_entry_expect_r;
   logic                        upd_read_watch_r;
   logic                        own_read_watch_r;
+  logic                        upd_read_watch_rr;
+  logic                        own_read_watch_rr;
+  fmap_entry_t                 upd_read_expect_r;
+  own_entry_t                  own_read_expect_r;
 
   assign lk_issue = i_lk_valid & lk_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lk_issue_r       <= '0;
-      lk_watch_r       <= 1'b0;
-      upd_read_watch_r <= 1'b0;
-      own_read_watch_r <= 1'b0;
+      lk_issue_r        <= '0;
+      lk_watch_r        <= 1'b0;
+      upd_read_watch_r  <= 1'b0;
+      own_read_watch_r  <= 1'b0;
+      upd_read_watch_rr <= 1'b0;
+      own_read_watch_rr <= 1'b0;
     end else begin
-      lk_issue_r       <= lk_issue;
-      lk_watch_r       <= lk_issue[i_watch_host] && (i_lk_lx[i_watch_host] == i_watch_lx);
-      upd_read_watch_r <= upd_watch && !i_upd_write;
-      own_read_watch_r <= own_watch && !i_own_write;
+      lk_issue_r        <= lk_issue;
+      lk_watch_r        <= lk_issue[i_watch_host] && (i_lk_lx[i_watch_host] == i_watch_lx);
+      upd_read_watch_r  <= upd_watch && !i_upd_write;
+      own_read_watch_r  <= own_watch && !i_own_write;
+      upd_read_watch_rr <= upd_read_watch_r;
+      own_read_watch_rr <= own_read_watch_r;
     end
   end
 
+  // a read writes nothing on its own port, so the model a cycle later still holds the word read
   always_ff @(posedge i_clk) begin
     lk_epoch_expect_r <= model_epoch_r;
     lk_entry_expect_r <= model_entry_r;
+    upd_read_expect_r <= model_entry_r;
+    own_read_expect_r <= model_own_r;
   end
 
   // ready for every host but the one the update port takes
@@ -240,11 +251,11 @@ module clm_extent_map_props
 
   // update and ownership reads
   f_update_read :
-  assert property (@(posedge i_clk) !i_rst_n || !live_r || !upd_read_watch_r ||
-                   (upd_rdata == model_entry_r));
+  assert property (@(posedge i_clk) !i_rst_n || !live_r || !upd_read_watch_rr ||
+                   (upd_rdata == upd_read_expect_r));
   f_own_read :
-  assert property (@(posedge i_clk) !i_rst_n || !live_r || !own_read_watch_r ||
-                   (own_rdata == model_own_r));
+  assert property (@(posedge i_clk) !i_rst_n || !live_r || !own_read_watch_rr ||
+                   (own_rdata == own_read_expect_r));
 
   // initialization completes in its bound and stays complete
   f_init_bound :
@@ -291,11 +302,11 @@ module clm_extent_map_props
   a_update_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) && upd_read_watch_r |-> upd_rdata == model_entry_r);
+  ) && upd_read_watch_rr |-> upd_rdata == upd_read_expect_r);
   a_own_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) && own_read_watch_r |-> own_rdata == model_own_r);
+  ) && own_read_watch_rr |-> own_rdata == own_read_expect_r);
   a_init_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    since_reset_r >= INIT_CNT_W'(INIT_DEPTH) |-> init_done);

@@ -127,12 +127,22 @@ module clm_extent_map
   assign o_lk_epoch = lk_epoch_r;
   assign o_epoch = epoch_r;
 
+  // update read data, registered because the macros are spread across the unit
+  fmap_entry_t upd_rdata_nxt;
+  fmap_entry_t upd_rdata_r;
+
   always_comb begin
-    o_upd_rdata = '0;
+    upd_rdata_nxt = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      o_upd_rdata = o_upd_rdata | (fmap_rdata[h] & {FMAP_ENTRY_W{upd_hit_r[h]}});
+      upd_rdata_nxt = upd_rdata_nxt | (fmap_rdata[h] & {FMAP_ENTRY_W{upd_hit_r[h]}});
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    upd_rdata_r <= upd_rdata_nxt;
+  end
+
+  assign o_upd_rdata = upd_rdata_r;
 
   // ownership table banks
   logic       [BANKS-1:0] own_hit;
@@ -183,12 +193,22 @@ module clm_extent_map
     end
   end
 
+  // ownership read data, registered like the update read data
+  own_entry_t own_rdata_nxt;
+  own_entry_t own_rdata_r;
+
   always_comb begin
-    o_own_rdata = '0;
+    own_rdata_nxt = '0;
     for (int b = 0; b < BANKS; b++) begin
-      o_own_rdata = o_own_rdata | (own_rdata[b] & {OWN_ENTRY_W{own_hit_r[b]}});
+      own_rdata_nxt = own_rdata_nxt | (own_rdata[b] & {OWN_ENTRY_W{own_hit_r[b]}});
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    own_rdata_r <= own_rdata_nxt;
+  end
+
+  assign o_own_rdata = own_rdata_r;
 
   if (FMAP_ENTRIES != (1 << FMAP_ADDR_W) || FMAP_ENTRIES > (1 << LX_W) ||
       OWN_ENTRIES != BANKS * BANK_DEPTH || OWN_ENTRIES > (1 << DX_W) ||

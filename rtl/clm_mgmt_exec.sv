@@ -81,9 +81,11 @@ module clm_mgmt_exec
     E_IDLE,
     E_CHECK,
     E_FMAP_READ,
+    E_FMAP_WAIT,
     E_FMAP_DATA,
     E_FMAP_CHECK,
     E_OWN_READ,
+    E_OWN_WAIT,
     E_OWN_DATA,
     E_OWN_CHECK,
     E_COMMIT,
@@ -96,6 +98,7 @@ module clm_mgmt_exec
     E_LOG_DATA,
     E_RESP,
     E_FINISH,
+    E_FINISH_WAIT,
     E_FINISH_DATA,
     E_FINISH_WRITE,
     E_FINISH_PUSH
@@ -406,7 +409,9 @@ module clm_mgmt_exec
         endcase
       end
 
-      E_FMAP_READ: state_nxt = E_FMAP_DATA;
+      // the map registers its read data, so it arrives two cycles after the read
+      E_FMAP_READ: state_nxt = E_FMAP_WAIT;
+      E_FMAP_WAIT: state_nxt = E_FMAP_DATA;
       E_FMAP_DATA: state_nxt = E_FMAP_CHECK;
 
       E_FMAP_CHECK: begin
@@ -426,7 +431,8 @@ module clm_mgmt_exec
         end
       end
 
-      E_OWN_READ: state_nxt = E_OWN_DATA;
+      E_OWN_READ: state_nxt = E_OWN_WAIT;
+      E_OWN_WAIT: state_nxt = E_OWN_DATA;
       E_OWN_DATA: state_nxt = E_OWN_CHECK;
 
       // the engine queue is checked before any write, and no one else pushes to it
@@ -475,9 +481,10 @@ module clm_mgmt_exec
         if (done_down || done_owner) begin
           state_nxt = E_FINISH_PUSH;
         end else begin
-          state_nxt = E_FINISH_DATA;
+          state_nxt = E_FINISH_WAIT;
         end
       end
+      E_FINISH_WAIT:  state_nxt = E_FINISH_DATA;
       E_FINISH_DATA:  state_nxt = E_FINISH_WRITE;
       E_FINISH_WRITE: state_nxt = E_FINISH_PUSH;
       E_FINISH_PUSH:  state_nxt = E_IDLE;

@@ -69,14 +69,14 @@ module clm_extent_map_bench
   own_entry_t  model_own        [OWN_ENTRIES];
   bit          model_epoch      [  NUM_HOSTS];
 
-  // expectations for the next cycle
+  // expectations for the next cycle, and for the registered read data the cycle after
   bit          lk_pending       [  NUM_HOSTS];
   fmap_entry_t lk_expected      [  NUM_HOSTS];
   bit          lk_epoch_expected[  NUM_HOSTS];
-  bit          upd_pending;
-  fmap_entry_t upd_expected;
-  bit          own_pending;
-  own_entry_t  own_expected;
+  bit          upd_pending      [          2];
+  fmap_entry_t upd_expected     [          2];
+  bit          own_pending      [          2];
+  own_entry_t  own_expected     [          2];
 
   int          init_cycles;
   bit          init_seen;
@@ -96,8 +96,8 @@ module clm_extent_map_bench
     end
     for (int d = 0; d < OWN_ENTRIES; d++)
       model_own[d] = '{state: OWN_FREE, owner: '0, sharers: '0};
-    upd_pending = 1'b0;
-    own_pending = 1'b0;
+    upd_pending = '{default: 1'b0};
+    own_pending = '{default: 1'b0};
   endtask
 
   // every check sees the values before the edge
@@ -137,18 +137,22 @@ module clm_extent_map_bench
         end
         if (epoch[h] !== model_epoch[h]) fail($sformatf("host %0d epoch %0d", h, epoch[h]));
       end
-      if (upd_pending) begin
+      if (upd_pending[1]) begin
         checks++;
-        if (upd_rdata !== upd_expected) begin
-          fail($sformatf("update read gave %h, expected %h", upd_rdata, upd_expected));
+        if (upd_rdata !== upd_expected[1]) begin
+          fail($sformatf("update read gave %h, expected %h", upd_rdata, upd_expected[1]));
         end
       end
-      if (own_pending) begin
+      if (own_pending[1]) begin
         checks++;
-        if (own_rdata !== own_expected) begin
-          fail($sformatf("ownership read gave %h, expected %h", own_rdata, own_expected));
+        if (own_rdata !== own_expected[1]) begin
+          fail($sformatf("ownership read gave %h, expected %h", own_rdata, own_expected[1]));
         end
       end
+      upd_pending[1]  = upd_pending[0];
+      upd_expected[1] = upd_expected[0];
+      own_pending[1]  = own_pending[0];
+      own_expected[1] = own_expected[0];
 
       // this cycle's reads, then its writes
       for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -159,10 +163,10 @@ module clm_extent_map_bench
           lk_epoch_expected[h] = model_epoch[h];
         end
       end
-      upd_pending = upd_valid && !upd_write;
-      if (upd_pending) upd_expected = model_fmap[int'(upd_host)][int'(upd_lx)];
-      own_pending = own_valid && !own_write;
-      if (own_pending) own_expected = model_own[int'(own_dx)];
+      upd_pending[0] = upd_valid && !upd_write;
+      if (upd_pending[0]) upd_expected[0] = model_fmap[int'(upd_host)][int'(upd_lx)];
+      own_pending[0] = own_valid && !own_write;
+      if (own_pending[0]) own_expected[0] = model_own[int'(own_dx)];
       if (upd_valid && upd_write) begin
         model_fmap[int'(upd_host)][int'(upd_lx)] = upd_entry;
         if (upd_flip) model_epoch[int'(upd_host)] = !model_epoch[int'(upd_host)];
@@ -394,6 +398,7 @@ module clm_extent_map_bench
     reset_and_init();
     readback_all();
     random_traffic(2000);
+    repeat (2) @(negedge clk);
 
     if ($test$plusargs("verbose")) begin
       $display("clm_extent_map_bench(%0d hosts): %0d checks", NUM_HOSTS, checks);

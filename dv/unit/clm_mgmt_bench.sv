@@ -167,11 +167,13 @@ module clm_mgmt_bench
   logic        [     LX_W-1:0]              upd_lx;
   fmap_entry_t                              upd_entry;
   fmap_entry_t                              upd_rdata;
+  fmap_entry_t                              upd_rdata_stage;
   logic                                     own_valid;
   logic                                     own_write;
   logic        [     DX_W-1:0]              own_dx;
   own_entry_t                               own_wdata;
   own_entry_t                               own_rdata;
+  own_entry_t                               own_rdata_stage;
   logic                                     op_valid;
   mop_t                                     op;
   logic                                     op_ready;
@@ -351,8 +353,9 @@ module clm_mgmt_bench
         init_count++;
       end
 
-      // forward map port
-      upd_rdata <= fmap_entry_t'(FMAP_ENTRY_W'($urandom));
+      // forward map port, read data two cycles after the read and random otherwise
+      upd_rdata_stage <= fmap_entry_t'(FMAP_ENTRY_W'($urandom));
+      upd_rdata <= upd_rdata_stage;
       if (upd_valid) begin
         if (!init_done) fail("forward map access before initialization");
         if ((int'(upd_host) >= NUM_HOSTS) || (int'(upd_lx) >= FMAP_ENTRIES)) begin
@@ -367,12 +370,13 @@ module clm_mgmt_bench
             fail("forward map entry invalidated without an epoch flip");
           end
         end else begin
-          upd_rdata <= em_fmap[int'(upd_host)][int'(upd_lx)];
+          upd_rdata_stage <= em_fmap[int'(upd_host)][int'(upd_lx)];
         end
       end
 
-      // ownership port
-      own_rdata <= own_entry_t'(OWN_ENTRY_W'({$urandom, $urandom}));
+      // ownership port, timed like the forward map port
+      own_rdata_stage <= own_entry_t'(OWN_ENTRY_W'({$urandom, $urandom}));
+      own_rdata <= own_rdata_stage;
       if (own_valid) begin
         if (!init_done) fail("ownership access before initialization");
         if (int'(own_dx) >= OWN_ENTRIES) begin
@@ -380,7 +384,7 @@ module clm_mgmt_bench
         end else if (own_write) begin
           em_own[int'(own_dx)] = own_wdata;
         end else begin
-          own_rdata <= em_own[int'(own_dx)];
+          own_rdata_stage <= em_own[int'(own_dx)];
         end
       end
 
