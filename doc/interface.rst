@@ -640,6 +640,10 @@ and AWREADY low.
 The load level of a port is the number of load-level thresholds that its
 tracker entries in use plus its queued lines reach (0 to 3).
 
+The arbiters and token buckets apply the settings of a SET_QOS at most two
+cycles after the command completes. Pieces admitted in those cycles are judged
+by the previous settings.
+
 Management
 ----------
 

@@ -29,16 +29,27 @@ module clm_port_arb_props
     input logic [FREES-1:0][HOST_W-1:0] i_free_host
 );
 
-  logic      [NUM_HOSTS-1:0]                adm_valid;
-  logic      [NUM_HOSTS-1:0]                adm_last;
-  logic                                     alloc_valid;
-  line_req_t                                alloc;
-  logic                                     zero_grant;
+  logic      [NUM_HOSTS-1:0]                              adm_valid;
+  logic      [NUM_HOSTS-1:0]                              adm_last;
+  logic                                                   alloc_valid;
+  line_req_t                                              alloc;
+  logic                                                   zero_grant;
 
   // tracker counts, registered as the tracker keeps them
-  logic      [TRK_CNT_W-1:0]                free;
-  logic      [NUM_HOSTS-1:0][TRK_CNT_W-1:0] occ_r;
-  logic      [TRK_CNT_W-1:0]                maint_r;
+  logic      [TRK_CNT_W-1:0]                              free;
+  logic      [NUM_HOSTS-1:0][ TRK_CNT_W-1:0]              occ_r;
+  logic      [TRK_CNT_W-1:0]                              maint_r;
+
+  // quota limits as the QoS unit registers them, here without the register
+  logic      [NUM_HOSTS-1:0][2**LINES_W-1:0][QUOTA_W+1:0] quota_limit;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int l = 0; l < 2 ** LINES_W; l++) begin
+        quota_limit[h][l] = (QUOTA_W + 2)'(i_qos[h].quota) - (QUOTA_W + 2)'(l);
+      end
+    end
+  end
 
   clm_port_arb #(
       .NUM_HOSTS(NUM_HOSTS)
@@ -46,6 +57,7 @@ module clm_port_arb_props
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_qos          (i_qos),
+      .i_quota_limit  (quota_limit),
       .i_zero_share   (i_zero_share),
       .i_stop         (i_stop),
       .i_epoch        (i_epoch),

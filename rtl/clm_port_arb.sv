@@ -1,18 +1,21 @@
 module clm_port_arb
   import clm_pkg::*;
 #(
-    parameter int NUM_HOSTS = 16
+    parameter  int NUM_HOSTS   = 16,
+    localparam int LINE_COUNTS = 2 ** LINES_W,
+    localparam int ROOM_W      = QUOTA_W + 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // configuration
-    input qos_cfg_t [NUM_HOSTS-1:0] i_qos,
-    input logic     [  SHARE_W-1:0] i_zero_share,
-    input logic     [NUM_HOSTS-1:0] i_stop,
-    input logic     [NUM_HOSTS-1:0] i_epoch,
-    input logic     [NUM_HOSTS-1:0] i_fence_pending,
-    input logic     [  LEVEL_W-1:0] i_level,
+    // configuration, with each quota less every line count
+    input qos_cfg_t [NUM_HOSTS-1:0]                              i_qos,
+    input logic     [NUM_HOSTS-1:0][LINE_COUNTS-1:0][ROOM_W-1:0] i_quota_limit,
+    input logic     [  SHARE_W-1:0]                              i_zero_share,
+    input logic     [NUM_HOSTS-1:0]                              i_stop,
+    input logic     [NUM_HOSTS-1:0]                              i_epoch,
+    input logic     [NUM_HOSTS-1:0]                              i_fence_pending,
+    input logic     [  LEVEL_W-1:0]                              i_level,
 
     // queue heads
     input  logic   [NUM_HOSTS-1:0] i_head_valid,
@@ -41,22 +44,39 @@ module clm_port_arb
   localparam int SHARE_BUCKET_W = SHARE_W;
   localparam logic [SHARE_BUCKET_W-1:0] SHARE_LINE = SHARE_BUCKET_W'(256);
 
+  // deficit options of the next cycle
+  localparam int TAKE_NOW = 0;
+  localparam int TAKE_REFILL = 1;
+  localparam int TAKE_CLIP = 2;
+  localparam int TAKE_QUANTUM = 3;
+  localparam int TAKES = 4;
+
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
+  typedef logic signed [ROOM_W-1:0] room_t;
 
   localparam deficit_t DEFICIT_FLOOR = -deficit_t'(MAX_LINES - 1);
+  localparam deficit_t QUANTUM_RESET = deficit_t'({WEIGHT_RESET, 2'b00});
 
   // deficit state
-  deficit_t                      deficit_r        [NUM_HOSTS];
-  deficit_t                      deficit_nxt      [NUM_HOSTS];
-  deficit_t                      deficit_now      [NUM_HOSTS];
-  deficit_t                      deficit_refill   [NUM_HOSTS];
-  deficit_t                      quantum          [NUM_HOSTS];
+  deficit_t                      deficit_r           [NUM_HOSTS];
+  deficit_t                      deficit_nxt         [NUM_HOSTS];
+  deficit_t                      deficit_now         [NUM_HOSTS];
+  deficit_t                      deficit_refill      [NUM_HOSTS];
+  deficit_t                      pending_charge      [NUM_HOSTS];
+  deficit_t                      quantum_r           [NUM_HOSTS];
+  deficit_t                      quantum_nxt         [NUM_HOSTS];
   logic                          charge_valid_r;
   logic     [        HOST_W-1:0] charge_host_r;
   logic     [       LINES_W-1:0] charge_lines_r;
   logic                          charge_valid_nxt;
   logic     [        HOST_W-1:0] charge_host_nxt;
   logic     [       LINES_W-1:0] charge_lines_nxt;
+
+  // deficit signs, kept in registers so that arbitration starts from flops
+  logic     [     NUM_HOSTS-1:0] positive_r;
+  logic     [     NUM_HOSTS-1:0] positive_nxt;
+  logic     [     NUM_HOSTS-1:0] refill_positive_r;
+  logic     [     NUM_HOSTS-1:0] refill_positive_nxt;
 
   // round-robin position
   logic     [     NUM_HOSTS-1:0] mask_r;
@@ -96,8 +116,8 @@ module clm_port_arb
   logic     [     NUM_HOSTS-1:0] boosted;
   logic     [     NUM_HOSTS-1:0] zero_turn;
   logic     [     NUM_HOSTS-1:0] work;
-  logic     [     NUM_HOSTS-1:0] positive;
-  logic     [     NUM_HOSTS-1:0] refill_positive;
+  logic     [     NUM_HOSTS-1:0] turn_fit;
+  logic     [     NUM_HOSTS-1:0] head_single;
 
   // round selection
   logic     [     NUM_HOSTS-1:0] refilled_r;
@@ -105,18 +125,18 @@ module clm_port_arb
   logic     [     NUM_HOSTS-1:0] joinable;
   logic     [     NUM_HOSTS-1:0] in_round;
   logic     [     NUM_HOSTS-1:0] next_round;
-  logic     [     NUM_HOSTS-1:0] candidates;
   logic                          new_round;
   logic                          double_refill;
-  logic     [     NUM_HOSTS-1:0] masked;
-  logic     [     NUM_HOSTS-1:0] pick_masked;
-  logic     [     NUM_HOSTS-1:0] pick_all;
+  logic     [     NUM_HOSTS-1:0] pick_in_round;
+  logic     [     NUM_HOSTS-1:0] pick_next_round;
+  logic     [     NUM_HOSTS-1:0] pick_work;
   logic     [     NUM_HOSTS-1:0] pick;
   logic     [        HOST_W-1:0] pick_idx;
   logic                          pick_valid;
   logic                          pick_zero;
   logic                          pick_fit;
   logic     [       LINES_W-1:0] pick_lines;
+  logic     [     NUM_HOSTS-1:0] granted;
 
   // fence boost
   logic     [     NUM_HOSTS-1:0] boost_grant;
@@ -139,75 +159,88 @@ module clm_port_arb
   piece_t                        start_piece;
   logic     [     NUM_HOSTS-1:0] cur_onehot;
 
+  // lowest requester at or above the round-robin position, else the lowest requester
+  function automatic logic [NUM_HOSTS-1:0] rr_pick(input logic [NUM_HOSTS-1:0] request,
+                                                   input logic [NUM_HOSTS-1:0] mask);
+    logic [NUM_HOSTS-1:0] masked;
+    masked = request & mask;
+    if (masked != '0) return masked & (~masked + 1'b1);
+    return request & (~request + 1'b1);
+  endfunction
+
   assign free_any = (i_trk_free != '0);
 
   // weight zero counts as one so that every host keeps a turn
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_quantum
     logic [WEIGHT_W-1:0] weight;
-    assign weight     = (i_qos[h].weight == '0) ? WEIGHT_W'(1) : i_qos[h].weight;
-    assign quantum[h] = deficit_t'({weight, 2'b00});
+    assign weight         = (i_qos[h].weight == '0) ? WEIGHT_W'(1) : i_qos[h].weight;
+    assign quantum_nxt[h] = deficit_t'({weight, 2'b00});
   end
 
-  // the charge of a grant lands a cycle later, so the flags fold it in as an operand
+  // the charge of a grant lands a cycle later, so the arithmetic folds it in as an operand
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit
-    deficit_t charge;
-    assign charge = (charge_valid_r && (charge_host_r == HOST_W'(h)))
+    assign pending_charge[h] = (charge_valid_r && (charge_host_r == HOST_W'(h)))
         ? deficit_t'(charge_lines_r) : '0;
-    assign deficit_now[h] = deficit_r[h] - charge;
-    assign deficit_refill[h] = deficit_r[h] + quantum[h] - charge;
-    assign positive[h] = (deficit_r[h] > charge);
-    assign refill_positive[h] = (deficit_refill[h] > 0);
+    assign deficit_now[h] = deficit_r[h] - pending_charge[h];
+    assign deficit_refill[h] = deficit_r[h] + quantum_r[h] - pending_charge[h];
   end
 
   // head eligibility
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_head
-    logic [QUOTA_W:0] occ_after;
-    assign occ_after    = (QUOTA_W + 1)'(i_trk_occ[h]) + (QUOTA_W + 1)'(i_head[h].lines);
-    assign head_live[h] = i_head_valid[h] && !i_stop[h];
-    assign quota_fit[h] = (occ_after <= (QUOTA_W + 1)'(i_qos[h].quota));
-    assign free_fit[h]  = (TRK_CNT_W'(i_head[h].lines) <= i_trk_free);
-    assign old_epoch[h] = i_fence_pending[h] && (i_head[h].epoch != i_epoch[h]);
-    assign boosted[h]   = head_live[h] && quota_fit[h] && old_epoch[h];
-    assign zero_turn[h] = i_zero_active && i_zero_valid && (i_zero_host == HOST_W'(h));
-    assign work[h]      = (head_live[h] && quota_fit[h] && !old_epoch[h]) || zero_turn[h];
+    logic [LINE_COUNTS-1:0] fit_by_lines;
+    for (genvar l = 0; l < LINE_COUNTS; l++) begin : g_lines
+      assign fit_by_lines[l] = (room_t'(i_trk_occ[h]) <= room_t'(i_quota_limit[h][l]));
+    end
+    assign head_live[h]   = i_head_valid[h] && !i_stop[h];
+    assign quota_fit[h]   = fit_by_lines[i_head[h].lines];
+    assign free_fit[h]    = (TRK_CNT_W'(i_head[h].lines) <= i_trk_free);
+    assign old_epoch[h]   = i_fence_pending[h] && (i_head[h].epoch != i_epoch[h]);
+    assign boosted[h]     = head_live[h] && quota_fit[h] && old_epoch[h];
+    assign zero_turn[h]   = i_zero_active && i_zero_valid && (i_zero_host == HOST_W'(h));
+    assign work[h]        = (head_live[h] && quota_fit[h] && !old_epoch[h]) || zero_turn[h];
+    assign turn_fit[h]    = zero_turn[h] ? free_any : free_fit[h];
+    assign head_single[h] = (i_head[h].lines == LINES_W'(1));
   end
 
   // a host that finds work after its round began joins that round once
-  assign joinable      = work & ~refilled_r & refill_positive;
-  assign in_round      = (work & positive) | joinable;
-  assign next_round    = work & refill_positive;
-  assign new_round     = (in_round == '0);
-  assign double_refill = new_round && (next_round == '0);
+  assign joinable        = work & ~refilled_r & refill_positive_r;
+  assign in_round        = (work & positive_r) | joinable;
+  assign next_round      = work & refill_positive_r;
+  assign new_round       = (in_round == '0);
+  assign double_refill   = new_round && (next_round == '0);
+
+  // the three candidate sets are searched side by side and chosen afterwards
+  assign pick_in_round   = rr_pick(in_round, mask_r);
+  assign pick_next_round = rr_pick(next_round, mask_r);
+  assign pick_work       = rr_pick(work, mask_r);
 
   always_comb begin
     if (!new_round) begin
-      candidates = in_round;
+      pick      = pick_in_round;
+      pick_fit  = ((pick_in_round & turn_fit) != '0);
+      pick_zero = ((pick_in_round & zero_turn) != '0);
     end else if (!double_refill) begin
-      candidates = next_round;
+      pick      = pick_next_round;
+      pick_fit  = ((pick_next_round & turn_fit) != '0);
+      pick_zero = ((pick_next_round & zero_turn) != '0);
     end else begin
-      candidates = work;
+      pick      = pick_work;
+      pick_fit  = ((pick_work & turn_fit) != '0);
+      pick_zero = ((pick_work & zero_turn) != '0);
     end
   end
 
-  assign masked      = candidates & mask_r;
-  assign pick_masked = masked & (~masked + 1'b1);
-  assign pick_all    = candidates & (~candidates + 1'b1);
-  assign pick        = (masked != '0) ? pick_masked : pick_all;
-  assign pick_valid  = (candidates != '0);
-  assign pick_zero   = ((pick & zero_turn) != '0);
+  assign pick_valid = (work != '0);
 
+  // one-hot selects are written as and-or trees
   always_comb begin
     pick_idx   = '0;
     pick_lines = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (pick[h]) begin
-        pick_idx   = HOST_W'(h);
-        pick_lines = i_head[h].lines;
-      end
+      pick_idx   = pick_idx | (pick[h] ? HOST_W'(h) : '0);
+      pick_lines = pick_lines | (pick[h] ? i_head[h].lines : '0);
     end
   end
-
-  assign pick_fit = pick_zero ? free_any : ((pick & free_fit) != '0);
 
   // old-epoch heads of a fencing host
   clm_rr_arb #(
@@ -240,29 +273,73 @@ module clm_port_arb
   always_comb begin
     start_piece = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (start_onehot[h]) start_piece = i_head[h];
+      start_piece = start_piece | (start_onehot[h] ? i_head[h] : '0);
     end
   end
 
   // deficit update, a late joiner takes its quantum with its first grant
-  always_comb begin
-    for (int h = 0; h < NUM_HOSTS; h++) begin
+  assign granted = start_drr ? pick : '0;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_update
+    deficit_t             option           [TAKES];
+    deficit_t             option_refill    [TAKES];
+    deficit_t             charge_amount;
+    logic     [TAKES-1:0] take;
+    logic     [TAKES-1:0] positive_free;
+    logic     [TAKES-1:0] positive_charged;
+    logic     [TAKES-1:0] refill_free;
+    logic     [TAKES-1:0] refill_charged;
+
+    assign option[TAKE_NOW]     = deficit_now[h];
+    assign option[TAKE_REFILL]  = deficit_refill[h];
+    assign option[TAKE_CLIP]    = positive_r[h] ? '0 : deficit_now[h];
+    assign option[TAKE_QUANTUM] = quantum_r[h];
+
+    always_comb begin
+      take = '0;
       if (round_step && new_round) begin
-        refilled_nxt[h] = work[h];
-        if (work[h]) begin
-          deficit_nxt[h] = double_refill ? quantum[h] : deficit_refill[h];
+        if (!work[h]) begin
+          take[TAKE_CLIP] = 1'b1;
+        end else if (double_refill) begin
+          take[TAKE_QUANTUM] = 1'b1;
         end else begin
-          deficit_nxt[h] = positive[h] ? '0 : deficit_now[h];
+          take[TAKE_REFILL] = 1'b1;
         end
+      end else if (granted[h] && joinable[h]) begin
+        take[TAKE_REFILL] = 1'b1;
       end else begin
-        refilled_nxt[h] = refilled_r[h] || (start_drr && pick[h]);
-        if (start_drr && pick[h] && joinable[h]) begin
-          deficit_nxt[h] = deficit_refill[h];
-        end else begin
-          deficit_nxt[h] = deficit_now[h];
-        end
+        take[TAKE_NOW] = 1'b1;
       end
     end
+
+    // signs of every option with and without this cycle's charge, ahead of the choice
+    assign charge_amount               = zero_turn[h] ? deficit_t'(1) : deficit_t'(i_head[h].lines);
+
+    // the clipped option is zero or the current deficit, so it reuses their sums
+    assign option_refill[TAKE_NOW]     = deficit_now[h] + quantum_nxt[h];
+    assign option_refill[TAKE_REFILL]  = deficit_refill[h] + quantum_nxt[h];
+    assign option_refill[TAKE_CLIP]    = positive_r[h] ? quantum_nxt[h] : option_refill[TAKE_NOW];
+    assign option_refill[TAKE_QUANTUM] = quantum_r[h] + quantum_nxt[h];
+
+    for (genvar k = 0; k < TAKES; k++) begin : g_option
+      assign positive_free[k]    = (option[k] > 0);
+      assign positive_charged[k] = (option[k] > charge_amount);
+      assign refill_free[k]      = (option_refill[k] > 0);
+      assign refill_charged[k]   = (option_refill[k] > charge_amount);
+    end
+
+    always_comb begin
+      deficit_nxt[h] = '0;
+      for (int k = 0; k < TAKES; k++) begin
+        if (take[k]) deficit_nxt[h] = option[k];
+      end
+    end
+
+    assign positive_nxt[h] = granted[h] ? ((take & positive_charged) != '0)
+        : ((take & positive_free) != '0);
+    assign refill_positive_nxt[h] = granted[h] ? ((take & refill_charged) != '0)
+        : ((take & refill_free) != '0);
+    assign refilled_nxt[h] = (round_step && new_round) ? work[h] : (refilled_r[h] || granted[h]);
   end
 
   // charge applied next cycle
@@ -354,7 +431,7 @@ module clm_port_arb
       o_adm_last  = cur_final ? cur_onehot : '0;
     end else if (start_host) begin
       o_adm_valid = start_onehot;
-      o_adm_last  = (start_piece.lines == LINES_W'(1)) ? start_onehot : '0;
+      o_adm_last  = start_onehot & head_single;
     end else begin
       o_adm_valid = '0;
       o_adm_last  = '0;
@@ -366,29 +443,35 @@ module clm_port_arb
   // registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deficit_r      <= '{default: '0};
-      refilled_r     <= '0;
-      charge_valid_r <= 1'b0;
-      charge_host_r  <= '0;
-      charge_lines_r <= '0;
-      mask_r         <= '1;
-      share_bucket_r <= '0;
-      busy_r         <= 1'b0;
-      cur_host_r     <= '0;
-      cur_offset_r   <= '0;
-      cur_last_r     <= '0;
+      deficit_r         <= '{default: '0};
+      quantum_r         <= '{default: QUANTUM_RESET};
+      positive_r        <= '0;
+      refill_positive_r <= '1;
+      refilled_r        <= '0;
+      charge_valid_r    <= 1'b0;
+      charge_host_r     <= '0;
+      charge_lines_r    <= '0;
+      mask_r            <= '1;
+      share_bucket_r    <= '0;
+      busy_r            <= 1'b0;
+      cur_host_r        <= '0;
+      cur_offset_r      <= '0;
+      cur_last_r        <= '0;
     end else begin
-      deficit_r      <= deficit_nxt;
-      refilled_r     <= refilled_nxt;
-      charge_valid_r <= charge_valid_nxt;
-      charge_host_r  <= charge_host_nxt;
-      charge_lines_r <= charge_lines_nxt;
-      mask_r         <= mask_nxt;
-      share_bucket_r <= share_bucket_nxt;
-      busy_r         <= busy_nxt;
-      cur_host_r     <= cur_host_nxt;
-      cur_offset_r   <= cur_offset_nxt;
-      cur_last_r     <= cur_last_nxt;
+      deficit_r         <= deficit_nxt;
+      quantum_r         <= quantum_nxt;
+      positive_r        <= positive_nxt;
+      refill_positive_r <= refill_positive_nxt;
+      refilled_r        <= refilled_nxt;
+      charge_valid_r    <= charge_valid_nxt;
+      charge_host_r     <= charge_host_nxt;
+      charge_lines_r    <= charge_lines_nxt;
+      mask_r            <= mask_nxt;
+      share_bucket_r    <= share_bucket_nxt;
+      busy_r            <= busy_nxt;
+      cur_host_r        <= cur_host_nxt;
+      cur_offset_r      <= cur_offset_nxt;
+      cur_last_r        <= cur_last_nxt;
     end
   end
 
@@ -444,7 +527,7 @@ module clm_port_arb
                    start_host |-> (start_piece.lines != '0)
                    && (start_piece.lines <= LINES_W'(MAX_LINES)));
   a_positive_refilled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (positive & ~refilled_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (positive_r & ~refilled_r) == '0);
   a_share_bucket_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) share_bucket_r <= SHARE_LINE);
 
@@ -452,6 +535,12 @@ module clm_port_arb
     a_deficit_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_now[h] >= DEFICIT_FLOOR)
     else $error("clm_port_arb: deficit below its floor");
+    a_positive_sign :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     positive_r[h] == (deficit_r[h] > pending_charge[h]));
+    a_refill_positive_sign :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     refill_positive_r[h] == (deficit_refill[h] > 0));
     a_double_refill_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      round_step && double_refill && work[h] |-> deficit_refill[h] == '0);

@@ -45,11 +45,44 @@ module clm_qos
     output logic [NUM_PORTS-1:0][LEVEL_W-1:0] o_level
 );
 
-  logic   [NUM_PORTS-1:0][NUM_HOSTS-1:0]               head_valid;
-  piece_t [NUM_PORTS-1:0][NUM_HOSTS-1:0]               head;
-  logic   [NUM_PORTS-1:0][NUM_HOSTS-1:0]               adm_valid;
-  logic   [NUM_PORTS-1:0][NUM_HOSTS-1:0]               adm_last;
-  logic   [NUM_PORTS-1:0][NUM_HOSTS-1:0][QLINES_W-1:0] queued_lines;
+  localparam int LINE_COUNTS = 2 ** LINES_W;
+  localparam int ROOM_W = QUOTA_W + 2;
+
+  logic     [NUM_PORTS-1:0][  NUM_HOSTS-1:0]               head_valid;
+  piece_t   [NUM_PORTS-1:0][  NUM_HOSTS-1:0]               head;
+  logic     [NUM_PORTS-1:0][  NUM_HOSTS-1:0]               adm_valid;
+  logic     [NUM_PORTS-1:0][  NUM_HOSTS-1:0]               adm_last;
+  logic     [NUM_PORTS-1:0][  NUM_HOSTS-1:0][QLINES_W-1:0] queued_lines;
+  qos_cfg_t [NUM_HOSTS-1:0]                                qos_r;
+  logic     [NUM_HOSTS-1:0][LINE_COUNTS-1:0][  ROOM_W-1:0] quota_limit_r;
+
+  // settings registered on entry, so a SET_QOS reaches the arbiters a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        qos_r[h] <= '{weight: WEIGHT_RESET, cap: '0, quota: QUOTA_RESET};
+      end
+    end else begin
+      qos_r <= i_qos;
+    end
+  end
+
+  // quota less each line count, shared by the arbiters so that their fit checks are compares
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        for (int l = 0; l < LINE_COUNTS; l++) begin
+          quota_limit_r[h][l] <= ROOM_W'(QUOTA_RESET) - ROOM_W'(l);
+        end
+      end
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        for (int l = 0; l < LINE_COUNTS; l++) begin
+          quota_limit_r[h][l] <= ROOM_W'(i_qos[h].quota) - ROOM_W'(l);
+        end
+      end
+    end
+  end
 
   // token buckets
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_bucket
@@ -92,7 +125,8 @@ module clm_qos
     ) u_port_arb (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
-        .i_qos          (i_qos),
+        .i_qos          (qos_r),
+        .i_quota_limit  (quota_limit_r),
         .i_zero_share   (i_zero_share),
         .i_stop         (i_stop),
         .i_epoch        (i_epoch),
