@@ -360,6 +360,15 @@ module clm_host_port
     end
   end
 
+  // The channel interleave is registered on entry to keep its input port off the path through
+  // the channel map. SET_CHANNEL succeeds only while no extent is owned, when no request can be
+  // past its permission check, and the cycle of delay is never seen.
+  chan_cfg_t chan_r;
+
+  always_ff @(posedge i_clk) begin
+    chan_r <= i_chan;
+  end
+
   logic               split;
   logic [ PORT_W-1:0] port0;
   logic [LINES_W-1:0] lines0;
@@ -372,7 +381,7 @@ module clm_host_port
       .NUM_PORTS(NUM_PORTS),
       .DEV_AW   (DEV_AW)
   ) u_chan_map (
-      .i_cfg     (i_chan),
+      .i_cfg     (chan_r),
       .i_dev_line(LINE_AW'(s6_dev_line_r)),
       .i_lines   (s6_lines_r),
       .o_split   (split),
