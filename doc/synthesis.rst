@@ -311,33 +311,85 @@ Gate-level checks
 
 ``make gates`` simulates the netlist of the small build, so it needs a run of
 ``make synth-small`` in the same build folder first. It is not part of CI. The
-ASAP7 cells are simulated with the platform's RVT cell models. The platform's
-Verilog files for the fakeram7 and fakeregfile macros cannot stand in for them:
-the fakeram7 ``.v`` files OR the written data into the word, and two of the
-register files have one-port pins. ``syn/clm_macro_models.sv`` therefore models
-the macros. A one-port macro reads one cycle after the address and holds its
-output between reads. A register file returns the old word when it reads the
-word being written. An unknown enable or address makes the array and the read
-unknown.
+platform's Verilog files for the fakeram7 and fakeregfile macros cannot stand
+in for them: the fakeram7 ``.v`` files OR the written data into the word, and
+two of the register files have one-port pins. ``syn/clm_macro_models.sv``
+therefore models the macros. A one-port macro reads one cycle after the address
+and holds its output between reads. A register file returns the old word when
+it reads the word being written. An unknown enable or address makes the array
+and the read unknown.
 
-Two checks run, and the target fails when either fails:
+Three checks run, and the target fails when any of them fails:
 
-#. Reset from an unknown state (``syn/clm_gates_reset_tb.sv``, in Icarus, in
-   which every flop and macro word starts at X). Reset is held for 8 cycles with
-   every VALID input and ``i_psel`` low and every payload input unknown. Every
-   VALID, READY, PREADY, PSLVERR and IRQ output must be 0 or 1 in each of the
-   64 cycles after reset, beginning with the first.
-#. The top-level ``smoke`` test on the netlist (``syn/clm_pmc_gates.sv`` gives
-   the netlist the parameters of ``clm_pmc``). The testbench is class based,
-   so this check is compiled by Verilator, which gives every flop a random
-   value instead of X.
+#. Reset from an unknown state (``syn/clm_gates_reset_tb.sv``, in Icarus, with
+   the platform's RVT cell models, in which every flop and macro word starts at
+   X). Reset is held for 8 cycles with every VALID input and ``i_psel`` low and
+   every payload input unknown. Every VALID, READY, PREADY, PSLVERR and IRQ
+   output must be 0 or 1 in each of the 64 cycles after reset, beginning with
+   the first.
+#. Cell functions. ``syn/cell_models.py`` reads the function section of the
+   platform's Verilog model of every cell that the netlist instantiates and
+   writes a two-state model of each, together with an Icarus testbench. The
+   testbench drives every input combination into each combinational cell, and
+   64 random clock cycles into each flip-flop, and compares the model with the
+   platform's model.
+#. The top-level ``smoke`` test on the netlist, unchanged and with its checks
+   (``syn/clm_pmc_gates.sv`` gives the netlist the parameters of ``clm_pmc``).
+   The testbench is class based, so this check is compiled by Verilator, which
+   gives every flop a random value instead of X.
 
-On the small build, the reset check passes: every control output is known in
-each of the 64 cycles. A copy of the testbench with no reset cycles fails in
-every cycle (the host port READY and VALID outputs, the memory port VALID
-outputs and IRQ are X), which shows that it detects unknown outputs. The
-Icarus build of the netlist takes about 2 minutes and more than 6 GB, and the
-run 1.5 minutes. Verilator needs about 6.7 GB to read the netlist for the smoke
-test, so it runs with one thread. A build stopped after 40 minutes had not
-left Verilator's own passes, so the smoke test on the netlist has no result
-yet and ``make gates`` fails on it (its build limit is one hour).
+For the smoke test, ``syn/cell_models.py`` also writes a copy of the netlist in
+which every cell instance is replaced by the function of check 2 on the
+instance's own nets, and every flip-flop by a register clocked by its ``CLK``
+net. The nets, the macros and the module hierarchy are those of the netlist.
+The cell instances themselves are not given to Verilator. To decide whether to
+inline a module, it walks the module's list of instances once for each
+instance, so its time grows with the square of the number of instances of one
+cell (the small build has about 110,000 ``AO21x1`` and 90,000 ``DFFHQx4``
+instances). Builds with the cell modules were stopped in that step after 8 and
+11 minutes, and an earlier build with the platform's cell models had not
+finished after 40 minutes. The timing checks, notifiers and X rows of the
+flip-flop table are left out, because Verilator is two-state. The target does
+not compare the expanded copy with the netlist itself, so a fault in the
+expansion would show only as a failure of the smoke test.
+
+The generated C++ comes to about 320 MB, so it is compiled at ``-O0`` in 32
+groups with four jobs. Verilator exits before the compiler starts, because it
+holds about 5 GB until it exits. The memory of the Icarus runs is not measured
+by the target.
+
+The figures below are from ``make gates`` on a netlist of 666,267 cells, on
+eight shared cores. The whole target took 23 minutes.
+
+.. list-table:: ``make gates`` on the small build
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Time
+     - Largest process
+   * - Reset from X
+     - pass
+     - 245 s
+     - not measured
+   * - Cell functions
+     - pass (71 cells)
+     - 25 s
+     - not measured
+   * - Smoke, Verilator
+     -
+     - 649 s
+     - 5.2 GB
+   * - Smoke, C++ compile
+     -
+     - 448 s
+     - 0.8 GB
+   * - Smoke, run
+     - pass (2,576 cycles)
+     - 25 s
+     - 41 MB
+
+A copy of the reset testbench with no reset cycles fails in every cycle (the
+host port READY and VALID outputs, the memory port VALID outputs and IRQ are
+X), which shows that it detects unknown outputs. A copy of a generated model
+with one gate changed fails the cell check.

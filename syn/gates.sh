@@ -30,25 +30,62 @@ else
 fi
 echo "gates reset: $reset ($((SECONDS - start)) s), log $out/reset.log"
 
-# The top-level smoke test on the netlist. The testbench is class based, so it needs Verilator,
-# which takes about 7 GB to read the netlist and runs with one thread to stay there.
+# the smoke test runs on the netlist with every cell instance replaced by the cell's function, checked
+# here against the platform's cell models in every input combination
+start=$SECONDS
+cell_check=FAIL
+rm -f "$out/cell_models.log" "$out/cell_check.log" "$out/smoke_build.mem" "$out/smoke.log"
+python3 syn/cell_models.py --netlist "$out/clm_pmc_netlist.v" --models "$out/cell_models.v" \
+  --check "$out/cell_check.sv" --expanded "$out/clm_pmc_expanded.v" "$cells"/*RVT*.v \
+  > "$out/cell_models.log" 2>&1 || true
+if grep -q '^cell_models: .* instances replaced$' "$out/cell_models.log"; then
+  sed 's/^module \([A-Za-z0-9_]*\) (/module \1_model (/' "$out/cell_models.v" > "$out/cell_models_renamed.v"
+  iverilog -g2012 -o "$out/cell_check.vvp" -s clm_cell_models_check "$out/cell_check.sv" \
+    "$out/cell_models_renamed.v" "$cells"/*RVT*.v > "$out/cell_check_build.log" 2>&1 &&
+    vvp -n "$out/cell_check.vvp" > "$out/cell_check.log" 2>&1 || true
+  grep -q '^PASS clm_cell_models_check' "$out/cell_check.log" 2>/dev/null && cell_check=PASS
+fi
+[[ $cell_check == PASS ]] ||
+  tail -n 20 "$out/cell_models.log" "$out/cell_check_build.log" "$out/cell_check.log" >&2 2>/dev/null || true
+echo "gates cells: $cell_check ($(cat "$out/cell_models.log" | tail -n 1), $((SECONDS - start)) s)," \
+  "log $out/cell_check.log"
+
+# The testbench is class based, so it needs Verilator. Verilator runs alone and exits before the C++
+# is compiled, because its 5 GB would otherwise stay resident beside the compiler jobs. The 320 MB
+# of C++ is compiled at -O0 in 32 groups, which keeps each compiler job under 1 GB.
 start=$SECONDS
 grep -v '^-f' dv/tb/clm_tb.f > "$out/tb.f"
-rc=0
-timeout -k 10 3600 verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-  --x-assign unique --x-initial unique --build-jobs 2 --verilate-jobs 1 \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module clm_tb_top \
-  rtl/clm_pkg.sv rtl/clm_mgmt_pkg.sv syn/clm_pmc_gates.sv "${models[@]}" -f "$out/tb.f" \
-  $PARAMS_small --Mdir "$out/smoke" -o sim > "$out/smoke_build.log" 2>&1 || rc=$?
+rc=1
 smoke=FAIL
+: > "$out/smoke_build.log"
+if [[ $cell_check == PASS ]]; then
+  rc=0
+  rm -rf "$out/smoke"
+  /usr/bin/time -f 'verilator %M KB' -o "$out/smoke_build.mem" \
+    timeout -k 10 3600 verilator --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --verilate-jobs 2 --output-split 20000 \
+    --output-split-cfuncs 2000 --output-groups 32 --top-module clm_tb_top \
+    rtl/clm_pkg.sv rtl/clm_mgmt_pkg.sv syn/clm_pmc_gates.sv "$out/clm_pmc_expanded.v" \
+    syn/clm_macro_models.sv -f "$out/tb.f" $PARAMS_small --Mdir "$out/smoke" -o sim \
+    >> "$out/smoke_build.log" 2>&1 || rc=$?
+  verilate_time=$((SECONDS - start))
+  [[ $rc -ne 0 ]] ||
+    /usr/bin/time -a -f 'compiler %M KB' -o "$out/smoke_build.mem" \
+      timeout -k 10 3600 make -C "$out/smoke" -f Vclm_tb_top.mk -j 4 \
+      OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> "$out/smoke_build.log" 2>&1 || rc=$?
+fi
+build_time=$((SECONDS - start))
+compile_time=$((build_time - ${verilate_time:-0}))
 if [[ $rc -eq 0 ]]; then
   timeout -k 10 3600 "$out/smoke/sim" +test=smoke +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
     > "$out/smoke.log" 2>&1 || true
   grep -qx 'PASS smoke' "$out/smoke.log" && ! grep -q '%Error' "$out/smoke.log" && smoke=PASS
   [[ $smoke == PASS ]] || tail -n 20 "$out/smoke.log" >&2
-else
+elif [[ $cell_check == PASS ]]; then
   tail -n 20 "$out/smoke_build.log" >&2
 fi
-echo "gates smoke: $smoke ($((SECONDS - start)) s), log $out/smoke.log"
+echo "gates smoke: $smoke (verilator ${verilate_time:-0} s, compile $compile_time s," \
+  "run $((SECONDS - start - build_time)) s, peak $(grep -h ' KB$' "$out/smoke_build.mem" 2>/dev/null | paste -sd ' '))," \
+  "log $out/smoke.log"
 
-[[ $reset == PASS && $smoke == PASS ]]
+[[ $reset == PASS && $cell_check == PASS && $smoke == PASS ]]
