@@ -42,7 +42,6 @@ module clm_mem_port_ret
 
   // output registers
   logic                                  ret_valid_r;
-  logic [  TRK_IDX_W-1:0]                ret_idx_r;
   logic [     HOST_W-1:0]                ret_host_r;
   logic [      TAG_W-1:0]                ret_tag_r;
   logic [     SLOT_W-1:0]                ret_slot_r;
@@ -112,6 +111,9 @@ module clm_mem_port_ret
   );
 
   // return
+  assign o_free_valid = i_ret_gnt_valid;
+  assign o_free_idx   = pop_idx;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ret_valid_r <= 1'b0;
@@ -120,9 +122,9 @@ module clm_mem_port_ret
     end
   end
 
+  // the entry is freed at the grant, so its fields are kept here
   always_ff @(posedge i_clk) begin
     if (i_ret_gnt_valid) begin
-      ret_idx_r   <= pop_idx;
       ret_host_r  <= i_ret_gnt_host;
       ret_tag_r   <= i_entry[pop_idx].tag;
       ret_slot_r  <= i_entry[pop_idx].slot;
@@ -131,17 +133,13 @@ module clm_mem_port_ret
     end
   end
 
-  // The entry is freed in the cycle after its grant, as the line leaves for the host port. The
-  // grant arrives late in the cycle and has no time left for the tracker's counts.
-  assign o_free_valid = ret_valid_r;
-  assign o_free_idx   = ret_idx_r;
-  assign o_ret_valid  = ret_valid_r;
-  assign o_ret_host   = ret_host_r;
-  assign o_ret.tag    = ret_tag_r;
-  assign o_ret.slot   = ret_slot_r;
-  assign o_ret.error  = ret_error_r;
-  assign o_ret.level  = ret_level_r;
-  assign o_ret.data   = buf_rd_data;
+  assign o_ret_valid = ret_valid_r;
+  assign o_ret_host  = ret_host_r;
+  assign o_ret.tag   = ret_tag_r;
+  assign o_ret.slot  = ret_slot_r;
+  assign o_ret.error = ret_error_r;
+  assign o_ret.level = ret_level_r;
+  assign o_ret.data  = buf_rd_data;
 
 `ifndef SYNTHESIS
   a_grant_ready :
