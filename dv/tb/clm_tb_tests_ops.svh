@@ -1379,8 +1379,8 @@ class clm_tb_test_stray_response extends clm_tb_reset_base;
   endfunction
 
   // entries with the all-ones address must be memory errors of host 0 with a stray's port and id;
-  // the scoreboard matches the others
-  task automatic read_entries(int expected);
+  // the scoreboard matches the others and accounts for the lost ones
+  task automatic read_entries(int expected, bit host_events = 0);
     clm_tb_cmd_t c;
     clm_tb_resp_t resp;
     int tag;
@@ -1420,7 +1420,7 @@ class clm_tb_test_stray_response extends clm_tb_reset_base;
     end
     fm.read_ok(REG_LOST, lost);
     sb.log_account(longint'(lost));
-    check(found == expected && lost == 0, $sformatf(
+    check(found == expected && (host_events || lost == 0), $sformatf(
           "%0d log entries and %0d lost for %0d stray responses", found, lost, expected));
   endtask
 
@@ -1454,7 +1454,9 @@ class clm_tb_test_stray_response extends clm_tb_reset_base;
     env.wait_idle();
     env.targets.delete();
     map_hosts(2, 0);
-    read_entries(0);
+    // Traffic runs on across the reset into hosts with no window, and a host whose read and
+    // write fail in one cycle loses one of the two decode errors at its holding register.
+    read_entries(0, 1);
 
     // with the block idle no id has a line outstanding; one port at a time, so that none is lost
     foreach (env.dram[p]) begin
