@@ -32,9 +32,9 @@ module clm_host_order
   logic [ENTRIES-1:0]               release_mask;
   logic [ENTRIES-1:0]               alloc_mask;
   logic [ENTRIES-1:0]               id_match;
-  logic [ENTRIES-1:0]               pred_match;
+  logic [ENTRIES-1:0]               tail_match;
+  logic [ENTRIES-1:0]               link_mask;
   logic                             pred_valid;
-  logic [  IDX_W-1:0]               pred_tag;
   logic [ENTRIES-1:0]               promote;
 
   always_comb begin
@@ -47,13 +47,11 @@ module clm_host_order
       id_match[t] = (id_r[t] == i_alloc_id);
     end
 
-    // a tail released in this cycle leaves the new request at the head
-    pred_match = active_r & tail_r & id_match & ~release_mask;
-    pred_valid = i_alloc_valid && (pred_match != '0);
-    pred_tag   = '0;
-    for (int t = 0; t < ENTRIES; t++) begin
-      if (pred_match[t]) pred_tag = IDX_W'(t);
-    end
+    // The release arrives late, so it only gates the tail found without it. A tail
+    // released in this cycle leaves the new request at the head.
+    tail_match = active_r & tail_r & id_match;
+    link_mask = i_alloc_valid ? tail_match : '0;
+    pred_valid = (link_mask != '0) && !(i_release_valid && tail_match[i_release_tag]);
 
     promote = '0;
     if (i_release_valid && has_next_r[i_release_tag]) promote[next_r[i_release_tag]] = 1'b1;
@@ -69,15 +67,16 @@ module clm_host_order
     end else begin
       active_r <= (active_r & ~release_mask) | alloc_mask;
       head_r <= (head_r & ~release_mask) | promote | (pred_valid ? '0 : alloc_mask);
-      tail_r <= (tail_r & ~release_mask & ~(pred_valid ? (ENTRIES'(1) << pred_tag) : '0)) | alloc_mask;
-      has_next_r <= (has_next_r & ~release_mask & ~alloc_mask) |
-          (pred_valid ? (ENTRIES'(1) << pred_tag) : '0);
+      tail_r <= (tail_r & ~release_mask & ~link_mask) | alloc_mask;
+      has_next_r <= ((has_next_r & ~alloc_mask) | link_mask) & ~release_mask;
     end
   end
 
-  // pointers and ids hold no control state
+  // pointers and ids hold no control state, and a pointer written to a released tail is dropped
   always_ff @(posedge i_clk) begin
-    if (pred_valid) next_r[pred_tag] <= i_alloc_tag;
+    for (int t = 0; t < ENTRIES; t++) begin
+      if (link_mask[t]) next_r[t] <= i_alloc_tag;
+    end
     if (i_alloc_valid) id_r[i_alloc_tag] <= i_alloc_id;
   end
 
@@ -96,7 +95,7 @@ module clm_host_order
   else $error("clm_host_order: release of a tag that does not head its chain");
 
   a_one_pred :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pred_match))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tail_match))
   else $error("clm_host_order: two tails for one id");
 
   a_head_active :

@@ -121,6 +121,11 @@ module clm_host_rd
   logic [   TAGS-1:0][ LEVEL_W-1:0] level_r;
   logic [  SLOTS-1:0]               line_error_r;
 
+  // The bypass terms are kept per tag in registers, so the returned tag selects one bit
+  // of each and the decision stays short from the return.
+  logic [   TAGS-1:0]               bypass_allow_r;
+  logic [   TAGS-1:0]               one_beat_r;
+
   logic [  TAG_W-1:0]               ret_tag;
   logic                             ret_take;
   logic [LEVEL_W-1:0]               ret_level;
@@ -131,11 +136,13 @@ module clm_host_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      checked_r  <= '0;
-      failed_r   <= '0;
-      resp_r     <= '0;
-      received_r <= '0;
-      level_r    <= '0;
+      checked_r      <= '0;
+      failed_r       <= '0;
+      resp_r         <= '0;
+      received_r     <= '0;
+      level_r        <= '0;
+      bypass_allow_r <= '0;
+      one_beat_r     <= '0;
     end else begin
       if (ret_take) begin
         received_r[ret_tag] <= received_r[ret_tag] + 1'b1;
@@ -145,12 +152,15 @@ module clm_host_rd
         checked_r[i_check_tag] <= 1'b1;
         failed_r[i_check_tag]  <= i_check_fail;
         resp_r[i_check_tag]    <= i_check_resp;
+        bypass_allow_r[i_check_tag] <= !i_check_fail && (lines_r[i_check_tag] == LINES_W'(1));
       end
       if (i_accept_valid) begin
         checked_r[i_accept_tag]  <= 1'b0;
         failed_r[i_accept_tag]   <= 1'b0;
         received_r[i_accept_tag] <= '0;
         level_r[i_accept_tag]    <= '0;
+        bypass_allow_r[i_accept_tag] <= 1'b0;
+        one_beat_r[i_accept_tag] <= (i_accept_len == '0);
       end
     end
   end
@@ -252,14 +262,13 @@ module clm_host_rd
   beat_t bypass_beat;
 
   always_comb begin
-    bypass = ret_take && head[ret_tag] && checked_r[ret_tag] && !failed_r[ret_tag] &&
-        (lines_r[ret_tag] == LINES_W'(1)) && !serve_valid_r && !read_valid_r && !queue_valid_r[0] &&
-        !pick_valid;
-    bypass_more = bypass && (len_r[ret_tag] != '0);
+    bypass = ret_take && head[ret_tag] && bypass_allow_r[ret_tag] && !serve_valid_r &&
+        !read_valid_r && !queue_valid_r[0] && !pick_valid;
+    bypass_more = bypass && !one_beat_r[ret_tag];
     bypass_beat.meta.tag = ret_tag;
     bypass_beat.meta.id = id[ret_tag];
     bypass_beat.meta.resp = i_ret.error ? RESP_SLVERR : RESP_OKAY;
-    bypass_beat.meta.last = (len_r[ret_tag] == '0);
+    bypass_beat.meta.last = one_beat_r[ret_tag];
     bypass_beat.meta.user = ret_level;
     bypass_beat.data = i_ret.data;
   end
@@ -426,6 +435,21 @@ module clm_host_rd
   assign o_tag_free = out_beat.meta.tag;
 
 `ifndef SYNTHESIS
+  logic [TAGS-1:0] bypass_allow;
+  logic [TAGS-1:0] one_beat;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      bypass_allow[t] = checked_r[t] && !failed_r[t] && (lines_r[t] == LINES_W'(1));
+      one_beat[t] = (len_r[t] == '0);
+    end
+  end
+
+  a_bypass_allow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((bypass_allow_r ^ bypass_allow) & active) == '0 && ((one_beat_r ^ one_beat) & active) == '0)
+  else $error("clm_host_rd: bypass terms out of step with the read state");
+
   a_ret_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ret_take |-> (active[ret_tag] && checked_r[ret_tag] && !failed_r[ret_tag] &&
