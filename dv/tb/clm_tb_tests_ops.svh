@@ -1354,6 +1354,7 @@ endclass
 class clm_tb_test_stray_response extends clm_tb_reset_base;
   int want_port[$];
   int want_id  [$];
+  bit [31:0] lost_before;
 
   function new(clm_tb_env env);
     super.new(env);
@@ -1420,8 +1421,9 @@ class clm_tb_test_stray_response extends clm_tb_reset_base;
     end
     fm.read_ok(REG_LOST, lost);
     sb.log_account(longint'(lost));
-    check(found == expected && (host_events || lost == 0), $sformatf(
+    check(found == expected && (host_events || lost == lost_before), $sformatf(
           "%0d log entries and %0d lost for %0d stray responses", found, lost, expected));
+    lost_before = lost;
   endtask
 
   task automatic body();
