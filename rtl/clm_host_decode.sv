@@ -17,6 +17,8 @@ module clm_host_decode
     input logic [        7:0] i_len,
     input logic [        2:0] i_size,
     input logic [        1:0] i_burst,
+    input logic [LINES_W-1:0] i_lines,
+    input logic               i_burst_error,
 
     input win_cfg_t [WINDOWS-1:0] i_win,
     input logic [EXT_LOG_W-1:0] i_ext_log,
@@ -34,7 +36,6 @@ module clm_host_decode
   localparam int LX_BITS = $clog2(FMAP_ENTRIES);
   localparam int SPAN_W = 15;
   localparam int LOW_W = 15;
-  localparam int PAGE_LOG = 12;
   localparam int LINE_ADDR_W = HADDR_W - LINE_OFF_W;
   localparam int BLOCK_SHIFT = HGRAN_LOG_MIN;
   localparam int BLOCK_W = HADDR_W - BLOCK_SHIFT;
@@ -50,43 +51,26 @@ module clm_host_decode
   assign advance = !i_stall;
   assign o_ready = advance;
 
-  // stage 1: burst shape
+  // stage 1: first and last byte of the burst
+  // The burst checks and the line count are taken from the allocation of the same cycle, where
+  // a failed burst counts the one buffer slot it holds.
   logic [              6:0] size_mask;
   logic [       SPAN_W-1:0] span;
-  logic                     size_ok;
   logic                     wrap;
-  logic                     wrap_len_ok;
-  logic                     wrap_unaligned;
   logic [        LOW_W-1:0] burst_base;
   logic [        LOW_W-1:0] first_line_low;
   logic [        LOW_W-1:0] burst_end;
-  logic                     page_cross;
-  logic [      LINES_W-1:0] lines;
-  logic                     burst_error;
   logic [GRAN_SETTINGS-1:0] gran_cross;
 
   always_comb begin
     size_mask = ~(7'h7f << i_size);
     span = (SPAN_W'(i_len) << i_size) | SPAN_W'(size_mask);
-    size_ok = (i_size <= 3'd6) && (span[SPAN_W-1:8] == '0);
 
     // a wrap burst covers its aligned container
     wrap = (i_burst == AXI_BURST_WRAP);
-    wrap_len_ok = (i_len == 8'd1) || (i_len == 8'd3) || (i_len == 8'd7) || (i_len == 8'd15);
-    wrap_unaligned = ((i_addr[6:0] & size_mask) != '0);
     burst_base = i_addr[LOW_W-1:0] & ~(wrap ? span : SPAN_W'(size_mask));
     first_line_low = {burst_base[LOW_W-1:LINE_OFF_W], LINE_OFF_W'(0)};
     burst_end = burst_base + span;
-    page_cross = ((((SPAN_W + 1)'(burst_base[PAGE_LOG-1:0]) + {1'b0, span}) >> PAGE_LOG) != '0);
-
-    // a line count for an oversized burst would not fit, so it reports one line
-    lines = size_ok ?
-        LINES_W'((({3'b0, burst_base[LINE_OFF_W-1:0]} + span[8:0]) >> LINE_OFF_W) + 9'd1) :
-        LINES_W'(1);
-
-    burst_error = !size_ok || (i_burst == AXI_BURST_FIXED) || (i_burst == 2'b11) ||
-        (wrap && (!wrap_len_ok || wrap_unaligned)) ||
-        ((i_burst == AXI_BURST_INCR) && page_cross);
 
     // first line start against last byte, for every granule setting
     for (int i = 0; i < GRAN_SETTINGS; i++) begin
@@ -161,8 +145,8 @@ module clm_host_decode
     if (advance && i_valid) begin
       stage2_write_r       <= i_write;
       stage2_tag_r         <= i_tag;
-      stage2_lines_r       <= lines;
-      stage2_burst_error_r <= burst_error;
+      stage2_lines_r       <= i_lines;
+      stage2_burst_error_r <= i_burst_error;
       stage2_window_miss_r <= !window_found;
       stage2_line_offset_r <= line_offset;
       stage2_gran_cross_r  <= gran_cross;

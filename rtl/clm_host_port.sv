@@ -195,27 +195,29 @@ module clm_host_port
   clm_host_decode #(
       .FMAP_ENTRIES(FMAP_ENTRIES)
   ) u_decode (
-      .i_clk     (i_clk),
-      .i_rst_n   (rst_n),
-      .i_flush   (i_stop),
-      .i_stall   (stall),
-      .o_ready   (decode_ready),
-      .i_valid   (accept_valid),
-      .i_write   (accept_write),
-      .i_tag     (accept_tag),
-      .i_addr    (accept_addr),
-      .i_len     (accept_len),
-      .i_size    (accept_size),
-      .i_burst   (accept_burst),
-      .i_win     (i_win),
-      .i_ext_log (i_ext_log),
-      .o_valid   (decode_valid),
-      .o_write   (decode_write),
-      .o_tag     (decode_tag),
-      .o_err     (decode_err),
-      .o_lines   (decode_lines),
-      .o_lx      (decode_lx),
-      .o_ext_line(decode_ext_line)
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_flush      (i_stop),
+      .i_stall      (stall),
+      .o_ready      (decode_ready),
+      .i_valid      (accept_valid),
+      .i_write      (accept_write),
+      .i_tag        (accept_tag),
+      .i_addr       (accept_addr),
+      .i_len        (accept_len),
+      .i_size       (accept_size),
+      .i_burst      (accept_burst),
+      .i_lines      (accept_lines),
+      .i_burst_error(accept_burst_error),
+      .i_win        (i_win),
+      .i_ext_log    (i_ext_log),
+      .o_valid      (decode_valid),
+      .o_write      (decode_write),
+      .o_tag        (decode_tag),
+      .o_err        (decode_err),
+      .o_lines      (decode_lines),
+      .o_lx         (decode_lx),
+      .o_ext_line   (decode_ext_line)
   );
 
   // request details kept by tag, read back at the lookup
@@ -360,9 +362,9 @@ module clm_host_port
     end
   end
 
-  // The channel interleave is registered on entry to keep its input port off the path through
-  // the channel map. SET_CHANNEL succeeds only while no extent is owned, when no request can be
-  // past its permission check, and the cycle of delay is never seen.
+  // The channel interleave is registered where it enters, so its input port starts no path
+  // through the channel map. SET_CHANNEL succeeds only while no extent is owned, so no request
+  // is past its permission check when the setting changes.
   chan_cfg_t chan_r;
 
   always_ff @(posedge i_clk) begin
@@ -558,8 +560,7 @@ module clm_host_port
   else $error("clm_host_port: stop released without a restart");
 
   a_lines_match :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-      s5_valid_r && (s5_err_r != DERR_BURST) |-> (s5_lines_r == info.lines))
+  assert property (@(posedge i_clk) disable iff (!rst_n) s5_valid_r |-> (s5_lines_r == info.lines))
   else $error("clm_host_port: line count differs between accept and decode");
 
   a_burst_error_match :

@@ -172,7 +172,7 @@ module clm_host_req
   assign size  = request.size;
   assign burst = request.burst;
 
-  // burst shape, same rules as the decode stage
+  // burst shape, also taken by the decode stage
   logic  [         6:0] size_mask;
   logic  [  SPAN_W-1:0] span;
   logic                 size_ok;

@@ -42,6 +42,8 @@ module clm_host_decode_tb;
   logic     [           7:0] len;
   logic     [           2:0] size;
   logic     [           1:0] burst;
+  logic     [   LINES_W-1:0] lines;
+  logic                      burst_error;
   win_cfg_t [   WINDOWS-1:0] win;
   logic     [ EXT_LOG_W-1:0] ext_log;
 
@@ -58,27 +60,29 @@ module clm_host_decode_tb;
     clm_host_decode #(
         .FMAP_ENTRIES(FMAP_OF[b])
     ) u_dut (
-        .i_clk     (clk),
-        .i_rst_n   (rst_n),
-        .i_flush   (flush),
-        .i_stall   (stall),
-        .o_ready   (ready[b]),
-        .i_valid   (valid),
-        .i_write   (write),
-        .i_tag     (tag),
-        .i_addr    (addr),
-        .i_len     (len),
-        .i_size    (size),
-        .i_burst   (burst),
-        .i_win     (win),
-        .i_ext_log (ext_log),
-        .o_valid   (out_valid[b]),
-        .o_write   (out_write[b]),
-        .o_tag     (out_tag[b]),
-        .o_err     (out_err[b]),
-        .o_lines   (out_lines[b]),
-        .o_lx      (out_lx[b]),
-        .o_ext_line(out_ext_line[b])
+        .i_clk        (clk),
+        .i_rst_n      (rst_n),
+        .i_flush      (flush),
+        .i_stall      (stall),
+        .o_ready      (ready[b]),
+        .i_valid      (valid),
+        .i_write      (write),
+        .i_tag        (tag),
+        .i_addr       (addr),
+        .i_len        (len),
+        .i_size       (size),
+        .i_burst      (burst),
+        .i_lines      (lines),
+        .i_burst_error(burst_error),
+        .i_win        (win),
+        .i_ext_log    (ext_log),
+        .o_valid      (out_valid[b]),
+        .o_write      (out_write[b]),
+        .o_tag        (out_tag[b]),
+        .o_err        (out_err[b]),
+        .o_lines      (out_lines[b]),
+        .o_lx         (out_lx[b]),
+        .o_ext_line   (out_ext_line[b])
     );
   end
 
@@ -91,12 +95,45 @@ module clm_host_decode_tb;
     longint unsigned ext_line;
   } expect_t;
 
+  typedef struct {
+    bit              error;
+    int              lines;
+    longint unsigned first_line;
+    longint unsigned last;
+  } shape_t;
+
+  // burst rules, which the allocation applies and hands to the decode
+  function automatic shape_t burst_shape(longint unsigned address, int length, int beat_log,
+                                         int burst_type);
+    shape_t          result;
+    longint unsigned bytes;
+    longint unsigned start;
+
+    bytes = (longint'(length) + 1) << beat_log;
+    result.error = (burst_type == 0) || (burst_type == 3) || (beat_log > 6) || (bytes > 256);
+    if (burst_type == 2) begin
+      if (!(length inside {1, 3, 7, 15})) result.error = 1'b1;
+      if (address % (64'd1 << beat_log) != 0) result.error = 1'b1;
+      start = address & ~(bytes - 1);
+      result.first_line = start >> 6;
+    end else begin
+      start = address & ~((64'd1 << beat_log) - 1);
+      result.first_line = address >> 6;
+    end
+    result.last = start + bytes - 1;
+    if (burst_type == 1 && (address >> 12) != (result.last >> 12)) result.error = 1'b1;
+
+    // a failed burst holds one buffer slot
+    if (result.error) result.lines = 1;
+    else result.lines = int'((result.last >> 6) - result.first_line + 1);
+    return result;
+  endfunction
+
   function automatic expect_t model(longint unsigned address, int length, int beat_log,
                                     int burst_type, win_cfg_t windows[WINDOWS], int extent_log,
                                     int fmap_entries);
     expect_t         result;
-    longint unsigned bytes;
-    longint unsigned start;
+    shape_t          shape;
     longint unsigned first_line;
     longint unsigned last;
     bit              burst_error;
@@ -116,28 +153,14 @@ module clm_host_decode_tb;
     int              gran;
     int              ways_log;
 
-    bytes = (longint'(length) + 1) << beat_log;
-    burst_error = (burst_type == 0) || (burst_type == 3) || (beat_log > 6) || (bytes > 256);
-    if (burst_type == 2) begin
-      if (!(length inside {1, 3, 7, 15})) burst_error = 1'b1;
-      if (address % (64'd1 << beat_log) != 0) burst_error = 1'b1;
-      start = address & ~(bytes - 1);
-      first_line = start >> 6;
-    end else begin
-      start = address & ~((64'd1 << beat_log) - 1);
-      first_line = address >> 6;
-    end
-    last = start + bytes - 1;
-    if (burst_type == 1 && (address >> 12) != (last >> 12)) burst_error = 1'b1;
+    shape = burst_shape(address, length, beat_log, burst_type);
+    burst_error = shape.error;
+    first_line = shape.first_line;
+    last = shape.last;
+    result.lines = shape.lines;
 
-    // a burst that fails the size rules reports one line
-    if (beat_log > 6 || bytes > 256) result.lines = 1;
-    else if (burst_type == 2 && length inside {1, 3, 7, 15}) begin
-      result.lines = (bytes / 64 > 1) ? int'(bytes / 64) : 1;
-    end else result.lines = int'((last >> 6) - first_line + 1);
-
-    hit  = 1'b0;
-    sel  = 0;
+    hit = 1'b0;
+    sel = 0;
     unit = address >> UNIT_SHIFT;
     for (int w = WINDOWS - 1; w >= 0; w--) begin
       if (windows[w].enable && unit >= longint'(windows[w].base) &&
@@ -263,6 +286,7 @@ module clm_host_decode_tb;
   endtask
 
   task automatic send(longint unsigned address, int length, int beat_log, int burst_type);
+    shape_t shape;
     while ($urandom_range(99) < bubble_percent) idle_cycle();
     forever begin
       @(negedge clk);
@@ -273,11 +297,14 @@ module clm_host_decode_tb;
     end
     valid = 1'b1;
     write = 1'($urandom_range(1));
-    tag   = TAG_W'($urandom);
-    addr  = HADDR_W'(address);
-    len   = 8'(length);
-    size  = 3'(beat_log);
+    tag = TAG_W'($urandom);
+    addr = HADDR_W'(address);
+    len = 8'(length);
+    size = 3'(beat_log);
     burst = 2'(burst_type);
+    shape = burst_shape(address, length, beat_log, burst_type);
+    lines = LINES_W'(shape.lines);
+    burst_error = shape.error;
   endtask
 
   task automatic drain();
@@ -525,13 +552,13 @@ module clm_host_decode_tb;
         '{64'h1000, 255, 1, 1, 1, 1},  // 512 bytes
         '{64'h1020, 7, 5, 1, 0, 5},  // unaligned narrow 256 bytes, five lines
         '{64'h1f00, 3, 6, 1, 0, 4},  // ends on the last byte of the page
-        '{64'h1fc0, 1, 6, 1, 1, 2},  // crosses a 4 KiB page
-        '{64'h1ff8, 1, 3, 1, 1, 2},  // crosses a 4 KiB page with narrow beats
+        '{64'h1fc0, 1, 6, 1, 1, 1},  // crosses a 4 KiB page
+        '{64'h1ff8, 1, 3, 1, 1, 1},  // crosses a 4 KiB page with narrow beats
         '{64'h1ffe, 0, 2, 1, 0, 1},  // unaligned narrow beat inside the page
         '{64'h1003, 3, 0, 1, 0, 1},  // byte beats
         '{64'h1000, 0, 6, 2, 1, 1},  // wrap of one beat
-        '{64'h1000, 2, 6, 2, 1, 3},  // wrap of three beats
-        '{64'h1000, 4, 4, 2, 1, 2},  // wrap of five beats
+        '{64'h1000, 2, 6, 2, 1, 1},  // wrap of three beats
+        '{64'h1000, 4, 4, 2, 1, 1},  // wrap of five beats
         '{64'h1010, 15, 6, 2, 1, 1},  // wrap of 1 KiB
         '{64'h1038, 7, 3, 2, 0, 1},  // wrap of 64 bytes
         '{64'h1030, 1, 4, 2, 0, 1},  // wrap of 32 bytes
@@ -766,6 +793,8 @@ module clm_host_decode_tb;
     len = '0;
     size = '0;
     burst = '0;
+    lines = '0;
+    burst_error = 1'b0;
     win = '0;
     ext_log = EXT_LOG_W'(EXT_LOG_MIN);
     div_advance = 1'b0;

@@ -1069,6 +1069,66 @@ module clm_host_port_tb;
     end
   endtask
 
+  // burst rules worked by hand, alternately as a read and a write at an idle port
+  typedef struct {
+    longint     page_offset;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    bit         fails;
+    int         lines;
+  } burst_case_t;
+
+  task automatic burst_cases();
+    burst_case_t cases[$];
+    request      r;
+    cases = '{
+        '{12'h000, 8'd0, 3'd6, AXI_BURST_FIXED, 1, 1},  // fixed
+        '{12'h000, 8'd1, 3'd2, 2'b11, 1, 1},  // reserved burst type
+        '{12'h000, 8'd0, 3'd7, AXI_BURST_INCR, 1, 1},  // beat of 128 bytes
+        '{12'h000, 8'd3, 3'd6, AXI_BURST_INCR, 0, 4},  // 256 bytes aligned
+        '{12'h000, 8'd4, 3'd6, AXI_BURST_INCR, 1, 1},  // 320 bytes
+        '{12'h000, 8'd255, 3'd0, AXI_BURST_INCR, 0, 4},  // 256 single-byte beats
+        '{12'h000, 8'd255, 3'd1, AXI_BURST_INCR, 1, 1},  // 512 bytes
+        '{12'h020, 8'd7, 3'd5, AXI_BURST_INCR, 0, 5},  // unaligned narrow 256 bytes, five lines
+        '{12'hf00, 8'd3, 3'd6, AXI_BURST_INCR, 0, 4},  // ends on the last byte of the page
+        '{12'hfc0, 8'd1, 3'd6, AXI_BURST_INCR, 1, 1},  // crosses a 4 KiB page
+        '{12'hff8, 8'd1, 3'd3, AXI_BURST_INCR, 1, 1},  // crosses a 4 KiB page with narrow beats
+        '{12'hffe, 8'd0, 3'd2, AXI_BURST_INCR, 0, 1},  // unaligned narrow beat inside the page
+        '{12'h003, 8'd3, 3'd0, AXI_BURST_INCR, 0, 1},  // byte beats
+        '{12'h000, 8'd0, 3'd6, AXI_BURST_WRAP, 1, 1},  // wrap of one beat
+        '{12'h000, 8'd2, 3'd6, AXI_BURST_WRAP, 1, 1},  // wrap of three beats
+        '{12'h000, 8'd4, 3'd4, AXI_BURST_WRAP, 1, 1},  // wrap of five beats
+        '{12'h010, 8'd15, 3'd6, AXI_BURST_WRAP, 1, 1},  // wrap of 1 KiB
+        '{12'h038, 8'd7, 3'd3, AXI_BURST_WRAP, 0, 1},  // wrap of 64 bytes
+        '{12'h030, 8'd1, 3'd4, AXI_BURST_WRAP, 0, 1},  // wrap of 32 bytes
+        '{12'h0c0, 8'd3, 3'd6, AXI_BURST_WRAP, 0, 4},  // wrap of 256 bytes from its third line
+        '{12'hff0, 8'd15, 3'd4, AXI_BURST_WRAP, 0, 4},  // wrap of 256 bytes at the page end
+        '{12'h060, 8'd7, 3'd5, AXI_BURST_WRAP, 0, 4},  // wrap of 256 bytes with 32-byte beats
+        '{12'h002, 8'd3, 3'd2, AXI_BURST_WRAP, 1, 1},  // unaligned wrap
+        '{12'h044, 8'd1, 3'd3, AXI_BURST_WRAP, 1, 1}  // unaligned wrap
+    };
+    foreach (cases[i]) begin
+      r = new();
+      r.write = 1'(i % 2);
+      r.id = 8'h42;
+      r.len = cases[i].len;
+      r.size = cases[i].size;
+      r.burst = cases[i].burst;
+      r.addr = HADDR_W'((longint'(WIN_UNIT) << UNIT_SHIFT) + (longint'(2) << EXT_LOG) +
+                        longint'(4096) + cases[i].page_offset);
+      classify(r);
+      if ((r.dec_err == DERR_BURST) != cases[i].fails || r.lines != cases[i].lines) begin
+        fail_check($sformatf("reference disagrees with burst case %0d", i));
+      end
+      if (r.write) aw_request = r;
+      else ar_request = r;
+      @(posedge i_clk);
+      for (int k = 0; k < DRAIN_LIMIT && !(all_answered() && quiet()); k++) @(posedge i_clk);
+      if (!all_answered()) fail_check($sformatf("burst case %0d never answered", i));
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = DEFAULT_SEED;
@@ -1145,6 +1205,7 @@ module clm_host_port_tb;
     latency_read(3'd6, 8'd0, 3);
     latency_read(3'd4, 8'd3, 9);
     latency_read(3'd6, 8'd3, 17);
+    burst_cases();
 
     // random traffic with back-pressure, a stop in the middle
     random_traffic = 1;
