@@ -118,18 +118,19 @@ synth-unit:
 	$(ORFS_STA) WORK_HOME=$(SYNTH_HOME)/$(UNIT) SYNTH_TOP=$(UNIT) \
 	  SYNTH_NETLISTS=$(SYNTH_HOME)/$(UNIT)/$(call NETLIST,$(UNIT))
 
-# layout runs outside CI, one flow per unit, the host port alone and last because it is the
-# largest, for example make -j2 pnr BUILD=...
+# layout runs outside CI, one flow per unit, for example make -j2 pnr BUILD=...
+# The memory port and the host port are past what one flow run holds, so their own blocks are
+# laid out instead.
 PNR_HOME = $(abspath $(BUILD))/pnr
-PNR_SMALL_UNITS := clm_maint clm_qos clm_mgmt clm_ret_xbar clm_pull_net clm_extent_map clm_mem_port
-PNR_UNITS := $(PNR_SMALL_UNITS) clm_host_port
+PNR_MEM_UNITS := clm_tracker clm_mem_port_wr clm_mem_port_ret
+PNR_HOST_UNITS := clm_host_rd clm_host_wr clm_host_order clm_host_req clm_host_decode clm_host_lists
+PNR_UNITS := clm_maint clm_qos clm_mgmt clm_ret_xbar clm_pull_net clm_extent_map $(PNR_MEM_UNITS) \
+  $(PNR_HOST_UNITS)
 .PHONY: pnr $(PNR_UNITS:%=pnr-%)
 
-pnr: pnr-clm_host_port
-	python3 scripts/pnr_report.py $(PNR_HOME) $(PNR_UNITS)
-
 # a unit that misses is judged by pnr_report.py, so the other units still run
-pnr-clm_host_port: $(PNR_SMALL_UNITS:%=pnr-%)
+pnr: $(PNR_UNITS:%=pnr-%)
+	python3 scripts/pnr_report.py $(PNR_HOME) $(PNR_UNITS)
 
 # units past what one flow run can hold on this machine are laid out smaller, qos with two of its
 # port arbiters (each at full size) and the others at the small build
@@ -138,6 +139,14 @@ PNR_PARAMS_clm_qos := NUM_PORTS 2
 PNR_PARAMS_clm_mgmt := $(PNR_SMALL_PARAMS)
 PNR_PARAMS_clm_ret_xbar := $(PNR_SMALL_PARAMS)
 PNR_PARAMS_clm_pull_net := $(PNR_SMALL_PARAMS)
+
+# the blocks at the parameters a large-build memory port or host port gives them
+PNR_PARAMS_clm_tracker := NUM_HOSTS 16
+PNR_PARAMS_clm_mem_port_wr := DEV_AW 42
+PNR_PARAMS_clm_mem_port_ret := NUM_HOSTS 16
+PNR_PARAMS_clm_host_wr := NUM_PORTS 8
+PNR_PARAMS_clm_host_decode := FMAP_ENTRIES 2048
+PNR_PARAMS_clm_host_lists := NUM_PORTS 8 DEV_AW 42
 
 $(PNR_UNITS:%=pnr-%): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }

@@ -12,8 +12,7 @@ where one run can hold it. Every run reads the same configuration
 constraints (``syn/constraint.sdc``).
 
 ``make pnr BUILD=<folder>`` runs the units in the order of the table below,
-two at a time under ``make -j2``, and the host port alone after the others.
-It then runs ``scripts/pnr_report.py``, which prints one line per unit and
+two at a time under ``make -j2``. It then runs ``scripts/pnr_report.py``, which prints one line per unit and
 fails when a report, a section of a report or a parsable line is missing, or
 when a unit misses the passing condition. The target is not part of CI.
 
@@ -44,12 +43,33 @@ Units
    * - ``clm_extent_map``
      - large build
      - forward maps and ownership table in fakeram7_2048x39 macros
-   * - ``clm_mem_port``
-     - not yet chosen
-     - tracker, write path and read buffer of one memory port
-   * - ``clm_host_port``
-     - not yet chosen
-     - one host port, the largest unit
+   * - ``clm_tracker``
+     - large build
+     - memory port tracker
+   * - ``clm_mem_port_wr``
+     - large build
+     - memory port write path
+   * - ``clm_mem_port_ret``
+     - large build
+     - memory port read buffer and return path
+   * - ``clm_host_rd``
+     - large build
+     - host port read path with its ID chains and reorder buffer
+   * - ``clm_host_wr``
+     - large build
+     - host port write path with its ID chains and write buffer
+   * - ``clm_host_order``
+     - large build
+     - ID chains of one direction (also inside the two above)
+   * - ``clm_host_req``
+     - large build
+     - host port input registers, channel turn and tag allocation
+   * - ``clm_host_decode``
+     - large build
+     - host port burst, window and extent decode
+   * - ``clm_host_lists``
+     - large build
+     - host port request lists per memory port
 
 Six of the eight units do not fit one flow run at the large build's sizes.
 Synthesized alone at full size by the first step of ``make pnr-<unit>``, the
@@ -59,9 +79,53 @@ pull network to 110,602, the return crossbar to 134,370 and one host port to
 cells for 18 GB in the flow. QoS is laid out with two memory ports, so each
 of its port arbiters keeps all 16 hosts and its full logic depth. Management,
 the crossbar and the pull network are laid out at the small build's
-parameters. Reduced sizes, or a split into the host port's own blocks, have
-not been chosen for the memory port and the host port, and neither has been
-laid out.
+parameters.
+
+The memory port and the host port are laid out as their own blocks, each
+synthesized alone as the top module with the parameters that a large-build
+memory port or host port passes it. Each block fits one flow run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Parameters
+     - Cells after synthesis
+     - Macros
+   * - ``clm_tracker``
+     - ``NUM_HOSTS`` 16
+     - 26,898
+     - none
+   * - ``clm_mem_port_wr``
+     - ``DEV_AW`` 42
+     - 16,347
+     - none
+   * - ``clm_mem_port_ret``
+     - ``NUM_HOSTS`` 16
+     - 6,237
+     - 8 fakeregfile_64x64
+   * - ``clm_host_rd``
+     - none
+     - 32,739
+     - 8 fakeregfile_64x64
+   * - ``clm_host_wr``
+     - ``NUM_PORTS`` 8
+     - 38,905
+     - 9 fakeregfile_64x64
+   * - ``clm_host_order``
+     - none
+     - 6,562
+     - none
+
+The cell counts include the macros. The read and write paths each contain
+their own ``clm_host_order``, which is also laid out alone. The request
+stage (``clm_host_req``), the decode (``clm_host_decode``) and the request
+lists (``clm_host_lists``) have not been synthesized alone yet. The memory
+port's and the host port's own logic (stage registers, the host port's
+request information RAM) and the wiring between their blocks are not laid
+out, and neither port is laid out as one unit. The channel map
+(``clm_chan_map``) has no register and no clock, so it is timed only inside
+the host port and is not laid out alone.
 
 The return crossbar and the pull network are laid out as separate runs,
 because the flow needs no common top for them. The top module itself (the
@@ -127,15 +191,25 @@ The platform keeps the ASAP7 delay cells (``HB1xp67`` to ``HB4xp67``) out of
 the design because of their pin access. The pull network needs up to 150 ps
 of hold delay on each of 1,200 register inputs, which plain buffers do not
 reach even at the 100% limit, so its hold repair may also use the delay cells
-(``HOLD_DELAY_CELLS``). No other unit uses them.
+(``HOLD_DELAY_CELLS``). The extent map uses them as well, because it needs up
+to 420 ps at its macro inputs, and plain buffers for that many paths could not
+be legalized around the macros. A delay cell's pins can be reached only from a
+free track beside the cell, so every cell of a unit that uses them is placed
+two sites clear of its neighbors (``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and
+``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``).
 
 A unit whose pins need more edge than its cells need area gets a square die
 sized for its pins, placed two tracks apart on M4 and M5 with a fifth of the
-edge left for corners and power straps. Every other unit is floorplanned at
-40% core utilization with a 2 um margin and placed at a density of 0.5,
-except the extent map. Its fakeram7 macros are nearly all of its area, so its
-core is packed at 65% to keep the clock tree to the macros and their read
-wires short.
+edge left for corners and power straps. The pull network is given more edge
+than that, so that its delay cells and their padding find room near the
+registers. Every other unit is floorplanned at 40% core
+utilization with a 2 um margin and placed at a density of 0.5, except the
+extent map and the blocks with fakeregfile macros. The extent map's
+fakeram7 macros are nearly all of its area, so its core is packed at 55% to
+keep the clock tree to the macros and their read wires short. The host
+port's read and write paths and the memory port's return path hold eight or
+nine fakeregfile macros, whose inputs need hold buffers, so their cores are
+left at 30%.
 
 .. list-table::
    :header-rows: 1
@@ -151,7 +225,7 @@ wires short.
      - 100 um square
    * - ``clm_pull_net`` (small build)
      - 3,512
-     - 110 um square
+     - 140 um square
    * - ``clm_mgmt`` (small build)
      - 4,200
      - 130 um square
@@ -221,17 +295,78 @@ repair took 2,584 buffers (27.8% more area).
 The pull network has no final figures yet. Its first run stopped in clock tree
 synthesis at the 20% limit (2,766 buffers in, worst hold slack -150.0 ps), and
 its second, continued from the same placement at 100%, stopped there again
-(13,814 buffers in, -80.7 ps). The third run uses the delay cells. Its hold
-repair met the margin in clock tree synthesis with 8,419 buffers (55.3% more
-area), and global routing found no setup or hold violation. Its detailed
-routing has not finished, so the unit has neither passed nor missed.
+(13,814 buffers in, -80.7 ps). The third and fourth runs use the delay cells,
+on the RTL of commit 3cbf750.
 
-Management misses after one run, which stopped in clock tree synthesis. Hold
-repair met its margin with 5,698 buffers (17.4% more area), and setup repair
-left +29.2 ps, both on placement estimates of the wires. Detailed placement
-then could not legalize 1,179 instances (DPL-0036), most of them hold buffers
-and the error log's ``hold_r`` registers. A larger die would give the buffers
-room and the delay cells would need fewer of them, but neither has been run.
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Floorplan
+     - Hold cells
+     - Utilization after clock tree synthesis
+     - Detailed routing
+   * - third
+     - 110 um square, no padding
+     - 8,419 (55.3% more area)
+     - 22%
+     - 7,865, 2,267 and 2,094 violations after its first three passes, then
+       stopped
+   * - fourth
+     - 140 um square, two sites of padding
+     - 9,839 (63.1% more area)
+     - 14%
+     - killed twice for lack of memory in its first pass, the second time at
+       70% of it with 2,817 violations
+
+In both runs hold repair met the 20 ps margin in clock tree synthesis, and
+global routing found no overflow and no setup or hold violation. The third
+run's violations are nearly all on M2 and M3. After its third pass M2 had
+1,128 end-of-line keep-out, 233 end-of-line, 176 short and 55 spacing
+violations, and M3 had 201 spacing violations. The
+fourth run's router needed 11.0 GB, and the operating system stopped it
+when the machine ran out of memory, so whether the padding clears those
+violations is not yet known. The unit has neither passed nor missed.
+
+Management misses after two runs, both stopped in clock tree synthesis, on
+the RTL of commit 3cbf750. The figures are the flow's own, after its repair
+in that step, on placement estimates of the wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Floorplan
+     - Clock tree levels
+     - Worst setup (WC)
+     - Worst hold
+     - Hold buffers
+     - Stopped at
+   * - first
+     - 130 um square, density 0.5
+     - 5
+     - +29.2 ps
+     - +20.0 ps
+     - 5,698 (17.4% more area)
+     - DPL-0036, 1,179 instances not legalized
+   * - second
+     - 170 um square, density 0.35
+     - 6
+     - +16.2 ps
+     - -365.8 ps
+     - about 3,450 (5.0% more area)
+     - hold repair making no progress, stopped
+
+In the first run most of the instances that could not be legalized were hold
+buffers and the error log's ``hold_r`` registers. The second run gave them a
+larger die and a lower placement density. The larger clock tree then took one
+more buffer level, the worst hold slack before repair fell from -351.9 ps to
+-443.8 ps, and setup repair ended 3.8 ps short of its margin
+on ``o_prdata``. Hold repair then stayed at -365.8 ps on the command engine's
+``u_exec/own_r[5]`` for about 1,000 of its iterations and was stopped. The best
+figure is the first run's, which met setup and hold on estimates but could not
+be placed. A die between the two sizes, or a shorter clock tree, has not been
+run.
 
 QoS misses setup at the slow corner. Its run at full size (``make
 pnr-clm_qos`` before QoS was reduced) was stopped after the floorplan step,

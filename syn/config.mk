@@ -54,17 +54,43 @@ export POST_FINAL_REPORT_TCL = $(ROOT)/syn/pnr_final.tcl
 # with a fifth left for corners and straps.
 PIN_DIE_clm_qos = 100
 PIN_DIE_clm_ret_xbar = 100
-PIN_DIE_clm_pull_net = 110
+# The pull network is given more edge than its pins need, so that its delay cells and their
+# padding find room near the registers.
+PIN_DIE_clm_pull_net = 140
+# Management at 170 um and a density of 0.35 took a sixth clock tree level and could not meet
+# hold, so it stays at its pin size although its hold buffers could not all be legalized there.
 PIN_DIE_clm_mgmt = 130
 PIN_DIE = $(PIN_DIE_$(DESIGN_NAME))
 
 # The fakeram7 macros are nearly all of the extent map's area. Packing its core tighter keeps the
-# clock tree to the macros and their read wires short.
-UTILIZATION_clm_extent_map = 65
+# clock tree to the macros and their read wires short. At 65% its hold buffers at the macro
+# inputs could not all be legalized, so it is left at 55%.
+UTILIZATION_clm_extent_map = 55
+
+# The host port's read and write paths and the memory port's return path hold eight or nine
+# fakeregfile macros, and each macro input needs hold buffers for the clock tree's insertion
+# delay. Their core is left at 30% so that the buffers can be legalized next to the macros,
+# where the extent map's could not.
+UTILIZATION_clm_host_rd = 30
+UTILIZATION_clm_host_wr = 30
+UTILIZATION_clm_mem_port_ret = 30
 
 # The pull network's 1,200 data registers need up to 150 ps of hold delay each at the fast
 # corner, more than plain buffers reach within the buffer limit.
 HOLD_DELAY_CELLS_clm_pull_net = HB*xp67_ASAP7*
+
+# The extent map's lookup inputs need up to 420 ps of hold delay at the macro pins. Plain
+# buffers for that left too many cells around the macros to legalize, and the delay cells
+# give the same delay with fewer.
+HOLD_DELAY_CELLS_clm_extent_map = HB*xp67_ASAP7*
+
+# The delay cells' pins can only be reached from a free track beside the cell, so every cell of
+# a unit that uses them is placed two sites clear of its neighbors. Without that gap the detailed
+# router left the pull network with M2 end-of-line violations next to the delay cells.
+CELL_PAD_clm_pull_net = 2
+CELL_PAD_clm_extent_map = 2
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(or $(CELL_PAD_$(DESIGN_NAME)),0)
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(or $(CELL_PAD_$(DESIGN_NAME)),0)
 
 ifneq ($(PIN_DIE),)
 export DIE_AREA = 0 0 $(PIN_DIE) $(PIN_DIE)
