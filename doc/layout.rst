@@ -204,12 +204,11 @@ edge left for corners and power straps. The pull network is given more edge
 than that, so that its delay cells and their padding find room near the
 registers. Every other unit is floorplanned at 40% core
 utilization with a 2 um margin and placed at a density of 0.5, except the
-extent map and the blocks with fakeregfile macros. The extent map's
+extent map and the host port's read and write paths. The extent map's
 fakeram7 macros are nearly all of its area, so its core is packed at 55% to
 keep the clock tree to the macros and their read wires short. The host
-port's read and write paths and the memory port's return path hold eight or
-nine fakeregfile macros, whose inputs need hold buffers, so their cores are
-left at 30%.
+port's read and write paths hold eight and nine fakeregfile macros, whose
+inputs need hold buffers, so their cores are left at 30%.
 
 .. list-table::
    :header-rows: 1
@@ -229,6 +228,9 @@ left at 30%.
    * - ``clm_mgmt`` (small build)
      - 4,200
      - 130 um square
+   * - ``clm_mem_port_ret``
+     - 4,730
+     - 150 um square
 
 Macros are placed by the flow with a 2 um halo.
 
@@ -286,6 +288,24 @@ the sums and the maximum over the flow's steps.
      - 42 min
      - 6.8 GB
      - pass
+   * - ``clm_host_order``
+     - 7,064
+     - 1,013
+     - 71.7
+     - 80.8
+     - 701.6
+     - 36.8
+     - 0
+     - 0
+     - 58 min
+     - 3.1 GB
+     - pass
+
+The host port's ``clm_host_order`` was measured on the RTL of commit 3cbf750,
+in its first run, at 40% utilization. Its hold repair took 130 buffers.
+Commit 0e43ac9 changed ``clm_host_rd`` and ``clm_host_order`` after that, and
+neither has been laid out at that commit. The host port's other blocks have
+not been laid out.
 
 The return crossbar's first run stopped in clock tree synthesis at the 20%
 hold-buffer limit (1,792 buffers in, worst hold slack -1.3 ps). The run in the
@@ -376,7 +396,9 @@ endpoints, with no wires yet. Timing that step's database at each corner gives
 arbiter, from the deficit and charge registers to ``o_adm_last``,
 ``o_adm_valid`` and ``o_alloc`` (32 cells deep), and from ``i_qos`` to the
 deficit, mask and current-piece registers (-249.2 ps at WC, 30 cells deep).
-Repair by sizing does not reach them, so the arbiter must be pipelined.
+Repair by sizing does not reach them, so the arbiter must be pipelined. The
+arbiter with registered deficit signs and QoS settings (commit c79885e) has
+not been laid out yet.
 
 Two units not yet laid out already miss setup at the slow corner on the
 netlist from the synthesis step of ``make pnr-<unit>`` at full size, timed
@@ -385,9 +407,15 @@ runs from ``i_ret_gnt_host`` through the return path into the tracker's
 ``epoch_cnt_r`` (-231.5 ps at WC, +554.5 ps at BC, 29 cells deep). In the host
 port it runs from ``i_chan`` through the channel map into ``u_lists/next_r``
 (-224.1 ps at WC, +532.2 ps at BC, 31 cells deep). Both meet the fast corner.
+Commit 6cc328f freed a returned read's tracker entry a cycle later, and
+commit 68a6838 took that back. The one layout of ``clm_mem_port_ret`` on the
+RTL of 6cc328f, with a core at 30% utilization, stopped in pin placement
+(PPL-0024), because its 4,730 pins need a perimeter of 454 um and the core
+gave 393 um. It now gets a die sized for its pins, which has not been run.
+The tracker and the write path have not been laid out.
 
-The extent map misses after three runs, all stopped in clock tree synthesis.
-In the first two, hold repair reached the resizer's 20% buffer limit
+The extent map missed its first three runs, on the RTL before commit
+d7f50c2, all stopped in clock tree synthesis. In the first two, hold repair reached the resizer's 20% buffer limit
 (RSZ-0060). The third ran with the limit at 100% and met hold with 6,736
 buffers, after which detailed placement could not legalize 418 of them
 (DPL-0036). The figures are the flow's own, after its setup and hold repair in
@@ -420,6 +448,12 @@ that step, on placement estimates of the wires.
      - -272.1 ps
      - +20.2 ps
      - 784
+   * - fourth
+     - 389 um square, 55% utilization, delay cells
+     - 100%
+     - -131.0 ps
+     - -346.1 ps
+     - 756
 
 The hold paths run from the lookup inputs (for example ``i_lk_valid``) through
 a few gates to a forward-map macro's ``ce_in`` and ``addr_in``. Such an input
@@ -430,6 +464,24 @@ third run is one of those hold buffers. The worst setup paths run from a
 forward-map macro's ``rd_out`` across the die to ``o_upd_rdata``, which the
 RTL must shorten (for example with a register on
 the read data before the port).
+
+Commit d7f50c2 registers the update and ownership read data. The fourth run
+lays out that RTL (from a clone at commit c79885e, which changes no file the
+extent map reads) with the delay cells, two sites of padding and a core at
+55%. Its clock tree has six buffer levels to the macros, and the worst hold
+slack before repair fell to -683.1 ps. The table gives the figures after
+repair in clock tree synthesis, which added 0.3% to the area, and every cell
+was legalized.
+Repair after global routing then met hold (+20.2 ps, with 117 more hold
+cells) and left a worst setup slack of -15.2 ps at WC, from a forward-map
+macro's ``rd_out`` to ``o_lk_entry[116]``. Its data leaves the macro 742.8
+ps after the clock edge, 484.7 ps of it in the clock tree, and crosses the
+die through six buffers to the port. Detailed routing was
+at 20% of its first pass with 127 violations when the run was stopped, so
+the run has no final figures. The lookup read data reaches
+``o_lk_entry`` without a register, which the RTL must add unless a tighter
+core (65%, now with the delay cells, not yet run) shortens the path by
+15.2 ps.
 
 Limitations
 -----------

@@ -114,9 +114,12 @@ The small build is synthesized whole by ``make synth-small``.
 Results
 -------
 
-The figures below were measured on the RTL of commit 67f298a, before the host
-port took AR and AW into input registers. The runs have not been repeated on
-later commits.
+Both builds meet 320 MHz at the slow corner, with no failing endpoint. The
+small build was synthesized on the RTL of commit 3cbf750. The large build's
+top level was timed on commit 8cf616f with the unit netlists of that RTL,
+except the host port, whose netlist and timing model come from commit e17a26a.
+The host port's read return and ID order (commit 0e43ac9) and its decode
+(commit 2401608) changed after that run.
 
 .. list-table::
    :header-rows: 1
@@ -129,94 +132,108 @@ later commits.
      - Worst setup slack (ps)
      - Failing endpoints
    * - small (``make synth-small``)
-     - 655,482
-     - 89,130
+     - 666,267
+     - 90,030
      - 111
-     - 85,792
-     - 45.9
+     - 86,852
+     - 131.4
      - 0
    * - large (``make synth-large``)
-     - not yet measured
-     - not yet measured
-     - not yet measured
-     - not yet measured
-     - not yet measured
-     - not yet measured
+     - 3,861,988
+     - 376,370
+     - 426
+     - 469,631
+     - 191.2
+     - 0
 
 The cell area leaves out the macros. The macros of the small build are one
 ``fakeram7_2048x39``, eight ``fakeram7_256x32``, 16 ``fakeregfile_128x64`` and
-86 ``fakeregfile_64x64``. Per unit, the small build
-(``make synth-small``) gives:
+86 ``fakeregfile_64x64``. Per unit:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Copies
-     - Cells
-     - Flops
-     - Macros
-     - Cell area (um2)
+     - Small build copies
+     - Small build cells
+     - Small build flops
+     - Large build copies
+     - Large build cells
+     - Large build flops
    * - ``clm_host_port``
      - 4
-     - 447,478
-     - 61,988
-     - 84
-     - 58,991
+     - 457,873
+     - 62,880
+     - 16
+     - 2,795,312
+     - 270,224
    * - ``clm_mem_port``
      - 2
-     - 141,147
-     - 17,268
-     - 16
-     - 17,809
-   * - ``clm_mgmt``
-     - 1
-     - 41,000
-     - 7,543
-     - 2
-     - 5,829
-   * - ``clm_pull_net``
-     - 1
-     - 9,637
-     - 1,172
-     - 0
-     - 1,268
-   * - ``clm_qos``
-     - 1
-     - 6,973
-     - 524
-     - 0
-     - 888
+     - 141,739
+     - 17,276
+     - 8
+     - 599,704
+     - 72,816
    * - ``clm_ret_xbar``
      - 1
-     - 4,904
+     - 4,914
      - 24
-     - 0
-     - 432
+     - 1
+     - 134,370
+     - 320
+   * - ``clm_qos``
+     - 1
+     - 6,965
+     - 524
+     - 1
+     - 114,052
+     - 6,088
+   * - ``clm_pull_net``
+     - 1
+     - 9,511
+     - 1,172
+     - 1
+     - 110,602
+     - 4,784
+   * - ``clm_mgmt``
+     - 1
+     - 40,925
+     - 7,543
+     - 1
+     - 95,446
+     - 20,363
    * - ``clm_maint``
      - 1
-     - 3,747
+     - 3,745
      - 582
-     - 0
-     - 510
+     - 1
+     - 10,903
+     - 1,668
    * - ``clm_extent_map``
      - 1
-     - 580
+     - 579
      - 29
-     - 9
-     - 62
+     - 1
+     - 1,399
+     - 107
    * - ``clm_pmc`` (own cells)
      - 1
      - 16
      - 0
+     - 1
+     - 200
      - 0
-     - 2
 
-The large build's host port, synthesized alone at full size by ``make
-synth-large-clm_host_port``, has 173,135 cells, 16,660 flops, 21 macros and
-21,000 um2 of cell area, and its worst path inside the unit (from
-``u_wr/acked_r`` to ``u_wr/u_order/next_r``) has 1,448.4 ps of slack. Its
-ports are timed with the top level.
+The small build's QoS is that of commit 3cbf750. Its port arbiters were
+restructured afterwards, which took QoS from 80,813 to 114,052 cells in the
+large build.
+
+The large build's host port (``make synth-large-clm_host_port``, commit
+e17a26a) has 174,707 cells, 16,889 flops, 21 macros and 21,258 um2 of cell
+area. Its worst path inside the unit, from the request stage's write input
+register (``u_req/u_write_in``) to the decode's line offset
+(``u_decode/stage2_line_offset_r``), has 1,116.9 ps of slack. Its ports are
+timed with the top level.
 
 .. list-table::
    :header-rows: 1
@@ -227,61 +244,115 @@ ports are timed with the top level.
      - Macros
      - Cell area (um2)
    * - ``u_lists``
-     - 80,998
+     - 82,600
      - 4,497
      - 2
-     - 9,005
+     - 9,140
    * - ``u_wr``
-     - 40,153
+     - 39,004
      - 5,844
      - 9
-     - 5,345
+     - 5,260
    * - ``u_rd``
-     - 32,928
+     - 32,370
      - 4,922
      - 8
-     - 4,384
-   * - ``u_decode``
-     - 8,756
-     - 314
-     - 0
-     - 997
+     - 4,365
    * - ``u_req``
-     - 8,050
-     - 913
+     - 9,642
+     - 1,209
      - 0
-     - 1,008
+     - 1,227
+   * - ``u_decode``
+     - 8,978
+     - 241
+     - 0
+     - 1,017
    * - ``clm_host_port`` (own cells)
-     - 2,250
-     - 170
+     - 2,113
+     - 176
      - 2
-     - 260
+     - 249
 
-A run of ``make synth-small`` takes about 56 minutes in Yosys (2.0 GB peak),
-of which ABC takes 47, and about 10 minutes in OpenSTA (2.7 GB), most of them
-spent listing the register groups, on a machine shared with other jobs. ABC
-maps every instance of a unit again, so the four host ports take most of that
-time.
+A run of ``make synth-small`` took 67 minutes in Yosys (2.0 GB peak) and 81
+minutes in all, on a machine shared with other jobs. ABC maps every instance of
+a unit again, so the four host ports take most of that time. In ``make
+synth-large`` the host port took 34 minutes, QoS 17, management 11 and the
+memory port 6, and the top-level timing run 14 minutes (4.1 GB).
 
 Worst paths
 -----------
 
-In the small build (``make synth-small``) the worst path runs from the AW
-size input of a host port (``i_h_awsize``) to the host port's write burst
-queue (``g_host[*].u_host_port/u_wr/u_bursts``), with 45.9 ps of slack, most of
-the cycle being taken by the 1,875 ps input delay. The worst path between two
-registers starts at the zero-fill queue head of the maintenance engine
-(``u_maint/head_r``), passes the port arbiter's grant
-(``u_qos/g_port[*].u_port_arb``) and the tracker's
+In the small build (``make synth-small``) the worst path runs from a host's
+BREADY input (``i_h_bready``) into the write side's ID order
+(``g_host[*].u_host_port/u_wr/u_order/tail_r``), with 131.4 ps of slack, most
+of the cycle being taken by the 1,875 ps input delay. The worst path between
+two registers starts at the zero-fill queue head of the maintenance engine
+(``u_maint/head_r``), passes the port arbiter's grant and the tracker's
 allocation and hazard check, and ends at the tracker's issue flags
-(``g_port[*].u_mem_port/u_tracker/issued_r``), with 856.0 ps of slack. The
-next groups end at the same tracker registers and at the memory port's AR
-registers, starting at the host port's queue heads
-(``g_host[*].u_host_port/u_lists/o_head``), at the QoS configuration and at the
-arbiter's charge register, with 862 to 982 ps of slack.
+(``g_port[*].u_mem_port/u_tracker/issued_r``), with 763.7 ps of slack.
 
-No path fails in the small build, so no RTL was changed for timing and the
-latency table of the interface specification is unchanged.
+In the large build the worst path runs from a host's RREADY input
+(``i_h_rready``) to the host port's timing model, with 191.2 ps of slack, and
+the worst path between two registers is again the one from ``u_maint/head_r``
+to ``u_tracker/issued_r``, with 501.9 ps. The return crossbar's grant reaches
+the tracker's epoch counts (``u_return/o_ret_req`` to
+``u_tracker/epoch_cnt_r``) with 557.9 ps.
+
+These runs time the whole design, so a path that crosses a unit boundary is
+timed in full.
+
+Unit port budgets
+-----------------
+
+The layout takes the block unit by unit, and its constraints give each unit
+1,250 ps of a path that crosses a unit boundary. ``make synth-unit
+UNIT=<module>`` synthesizes one module alone at the large build's parameters
+and times it against those budgets. The units below missed them, in this
+timing or, for the extent map, only after clock tree synthesis in layout
+(-272.1 ps into ``o_upd_rdata``). Slack is the worst at the slow corner, in
+ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+     - Change
+   * - ``clm_qos``
+     - -351.9 (``charge_lines_r`` to ``o_adm_last``)
+     - -12.2 (``quota_limit_r`` to ``o_alloc``)
+     - QoS settings registered on entry, deficit signs kept in registers,
+       three candidate sets searched side by side
+   * - ``clm_extent_map``
+     - 890.7 (macro read to ``o_upd_rdata``)
+     - 903.2
+     - update and ownership read data registered, management reads them a
+       cycle later
+   * - ``clm_host_port``
+     - -230.5 (``i_chan`` to ``u_lists/next_r``)
+     - -114.1 (``i_ret`` to ``u_rd/u_order/next_r``)
+     - channel interleave registered on entry
+   * - ``clm_host_rd``
+     - -134.7 (``i_ret`` to ``u_order/next_r``)
+     - 38.7 (``i_ret`` to ``serve_addr_r``)
+     - bypass terms kept per tag in registers, ID-order link masked late by
+       the release
+   * - ``clm_mem_port``
+     - -331.2 (``i_ret_gnt_host`` to ``u_tracker/o_busy``)
+     - -331.2
+     - none kept, see below
+
+The host port has not been timed alone since its read path changed, so its
+figure after both changes is not known. QoS still misses by 12.2 ps, on a
+register that drives 70 loads across the eight arbiters, before any buffering
+by the layout flow. In the memory port, freeing a returned read's tracker
+entry a cycle after its grant gave 142.8 ps of slack, but it held every read's
+entry a cycle longer, and the large build's ``release_load`` then kept 77.9% of
+a host's bandwidth against the 80% target, so the change was taken back. The
+grant could instead only select between counts prepared from the head of each
+host's return list. That has not been built.
 
 Reports
 -------

@@ -60,6 +60,9 @@ PIN_DIE_clm_pull_net = 140
 # Management at 170 um and a density of 0.35 took a sixth clock tree level and could not meet
 # hold, so it stays at its pin size although its hold buffers could not all be legalized there.
 PIN_DIE_clm_mgmt = 130
+# The memory port's return path has 4,730 pins, more than a 30% core around its macros has edge
+# for.
+PIN_DIE_clm_mem_port_ret = 150
 PIN_DIE = $(PIN_DIE_$(DESIGN_NAME))
 
 # The fakeram7 macros are nearly all of the extent map's area. Packing its core tighter keeps the
@@ -67,13 +70,11 @@ PIN_DIE = $(PIN_DIE_$(DESIGN_NAME))
 # inputs could not all be legalized, so it is left at 55%.
 UTILIZATION_clm_extent_map = 55
 
-# The host port's read and write paths and the memory port's return path hold eight or nine
-# fakeregfile macros, and each macro input needs hold buffers for the clock tree's insertion
-# delay. Their core is left at 30% so that the buffers can be legalized next to the macros,
-# where the extent map's could not.
+# The host port's read and write paths hold eight and nine fakeregfile macros, and each macro
+# input needs hold buffers for the clock tree's insertion delay. Their core is left at 30% so
+# that the buffers can be legalized next to the macros, where the extent map's could not.
 UTILIZATION_clm_host_rd = 30
 UTILIZATION_clm_host_wr = 30
-UTILIZATION_clm_mem_port_ret = 30
 
 # The pull network's 1,200 data registers need up to 150 ps of hold delay each at the fast
 # corner, more than plain buffers reach within the buffer limit.
