@@ -115,11 +115,9 @@ Results
 -------
 
 Both builds meet 320 MHz at the slow corner, with no failing endpoint. The
-small build was synthesized on the RTL of commit 3cbf750. The large build's
-top level was timed on commit 8cf616f with the unit netlists of that RTL,
-except the host port, whose netlist and timing model come from commit e17a26a.
-The host port's read return and ID order (commit 0e43ac9) and its decode
-(commit 2401608) changed after that run.
+small build was synthesized on the RTL of commit 3cbf750, before the timing
+changes under Unit port budgets below. The large build was synthesized and
+timed on the RTL of commit 8cf616f.
 
 .. list-table::
    :header-rows: 1
@@ -139,11 +137,11 @@ The host port's read return and ID order (commit 0e43ac9) and its decode
      - 131.4
      - 0
    * - large (``make synth-large``)
-     - 3,861,988
-     - 376,370
+     - 3,806,676
+     - 378,418
      - 426
-     - 469,631
-     - 191.2
+     - 464,486
+     - 276.4
      - 0
 
 The cell area leaves out the macros. The macros of the small build are one
@@ -165,8 +163,8 @@ The cell area leaves out the macros. The macros of the small build are one
      - 457,873
      - 62,880
      - 16
-     - 2,795,312
-     - 270,224
+     - 2,740,000
+     - 272,272
    * - ``clm_mem_port``
      - 2
      - 141,739
@@ -228,11 +226,11 @@ The small build's QoS is that of commit 3cbf750. Its port arbiters were
 restructured afterwards, which took QoS from 80,813 to 114,052 cells in the
 large build.
 
-The large build's host port (``make synth-large-clm_host_port``, commit
-e17a26a) has 174,707 cells, 16,889 flops, 21 macros and 21,258 um2 of cell
-area. Its worst path inside the unit, from the request stage's write input
-register (``u_req/u_write_in``) to the decode's line offset
-(``u_decode/stage2_line_offset_r``), has 1,116.9 ps of slack. Its ports are
+The large build's host port (``make synth-large-clm_host_port``) has 171,250
+cells, 17,017 flops, 21 macros and 20,936 um2 of cell area. Its worst path
+inside the unit, from the request stage's write input register
+(``u_req/u_write_in``) to the decode's line offset
+(``u_decode/stage2_line_offset_r``), has 1,041.2 ps of slack. Its ports are
 timed with the top level.
 
 .. list-table::
@@ -244,30 +242,30 @@ timed with the top level.
      - Macros
      - Cell area (um2)
    * - ``u_lists``
-     - 82,600
+     - 80,862
      - 4,497
      - 2
-     - 9,140
+     - 8,968
    * - ``u_wr``
-     - 39,004
+     - 38,590
      - 5,844
      - 9
-     - 5,260
+     - 5,210
    * - ``u_rd``
-     - 32,370
-     - 4,922
+     - 32,070
+     - 5,050
      - 8
-     - 4,365
+     - 4,390
    * - ``u_req``
      - 9,642
      - 1,209
      - 0
      - 1,227
    * - ``u_decode``
-     - 8,978
+     - 7,973
      - 241
      - 0
-     - 1,017
+     - 892
    * - ``clm_host_port`` (own cells)
      - 2,113
      - 176
@@ -277,8 +275,8 @@ timed with the top level.
 A run of ``make synth-small`` took 67 minutes in Yosys (2.0 GB peak) and 81
 minutes in all, on a machine shared with other jobs. ABC maps every instance of
 a unit again, so the four host ports take most of that time. In ``make
-synth-large`` the host port took 34 minutes, QoS 17, management 11 and the
-memory port 6, and the top-level timing run 14 minutes (4.1 GB).
+synth-large`` the host port took 29 minutes, QoS 17, management 11 and the
+memory port 6, and the top-level timing run 12 minutes (4.1 GB).
 
 Worst paths
 -----------
@@ -293,7 +291,7 @@ allocation and hazard check, and ends at the tracker's issue flags
 (``g_port[*].u_mem_port/u_tracker/issued_r``), with 763.7 ps of slack.
 
 In the large build the worst path runs from a host's RREADY input
-(``i_h_rready``) to the host port's timing model, with 191.2 ps of slack, and
+(``i_h_rready``) to the host port's timing model, with 276.4 ps of slack, and
 the worst path between two registers is again the one from ``u_maint/head_r``
 to ``u_tracker/issued_r``, with 501.9 ps. The return crossbar's grant reaches
 the tracker's epoch counts (``u_return/o_ret_req`` to

@@ -250,7 +250,10 @@ examples of the interface specification and needs no design.
        host response may follow. Each of them must give one memory-error
        entry of host 0 with its port, its ID and the all-ones address, none
        may be lost, the held read and write complete normally, and every port
-       and random traffic are then served with correct data.
+       and random traffic are then served with correct data. Host traffic runs
+       on across the reset into hosts with no window, and the decode errors it
+       loses at a host's holding register are left to the scoreboard's log
+       accounting, so LOST must only not rise after that.
    * - ``churn``
      - Random traffic of every host (reads, writes, narrow and multi-line
        bursts, reused IDs, illegal requests) while the fabric manager issues
@@ -376,9 +379,11 @@ answered with an error is still performed by the DRAM model. A DRAM model is
 reset with the block. On the first edge of the reset it takes that edge's
 handshakes and then drops every transfer it holds without a response, half-sent
 writes included, while a write whose AW and W had both arrived stays performed.
-Memory reads of one line with equal data cannot be told apart, so a read
-dropped by HOST_DOWN absorbs a returned memory read of its line only while the
-line has more unclaimed memory reads than pending host reads. Where
+Memory reads of one line with equal data cannot be told apart, so each line of
+a read dropped by HOST_DOWN waits until no pending host read can claim a
+memory read of its line, and then takes one completed memory read of that line
+issued after its own AR handshake. A dropped line left waiting at the end of a
+test fails it. Where
 the interface specification leaves the outcome open, the model allows each
 outcome: a burst that is both illegal and outside a window may be answered
 SLVERR or DECERR, and SET_WINDOW or SET_QOS for a host with an operation

@@ -109,32 +109,32 @@ platform, and `make gates` needs Icarus Verilog.
 ## Results
 
 The figures below come from `make test`, `make coverage` and the other CI
-targets in one `.ci/run` on a clean clone of commit 0d744c6, seed 1, both
+targets in one `.ci/run` on a clean clone of commit 8cf616f, seed 1, both
 builds. Later commits change documents and the layout configuration only.
 
 | Target | Requirement | Large build | Small build | Test |
 |---|---|---|---|---|
 | Memory-port data cycles, random 64-byte reads, fixed 40-cycle latency | at least 90% on every port | 94.42% (lowest port) | 98.47% (lowest port) | `mem_util` |
-| Memory-port admission, random 64-byte reads and writes, half each | at least 90% on every port | 98.53% (lowest port), R 48.9% to 50.1%, W 49.2% to 51.0% | 99.78% (lowest port), R 49.6% and 50.5%, W 49.6% and 50.3% | `mem_util_mixed` |
+| Memory-port admission, random 64-byte reads and writes, half each | at least 90% on every port | 98.53% (lowest port), R 48.9% to 50.2%, W 48.9% to 51.0% | 99.78% (lowest port), R 49.6% and 50.5%, W 49.6% and 50.3% | `mem_util_mixed` |
 | Fairness, one host at four times its share, 64-byte reads, 100,000 cycles | every host within 5% | 0.01% | 0.00% | `fairness_64` |
 | Fairness, the heavy host in 256-byte bursts | every host within 5% | 0.03% | 0.01% | `fairness_256` |
 | Unloaded read, host port to memory port | at most 8 cycles | 8 | 8 | `latency` |
 | Unloaded read, memory port to host port | at most 4 cycles | 4 | 4 | `latency` |
 | Unloaded write, host AW to memory AW, and memory to B | none stated | 10 and 3 | 10 and 3 | `latency` |
-| 64 KiB release under full load, every port in use | within 3,000 cycles, others keep 80% | 990 cycles, 80.4% | 1,684 cycles, 85.0% | `release_load` |
-| 64 KiB release under full load, one memory port in use, zero-fill share 51/256 | within 3,000 cycles, others keep 80% | not run | 2,915 cycles, 82.4% | `release_load_one_port` |
+| 64 KiB release under full load, every port in use | within 3,000 cycles, others keep 80% | 979 cycles, 80.3% | 1,688 cycles, 85.0% | `release_load` |
+| 64 KiB release under full load, one memory port in use, zero-fill share 51/256 | within 3,000 cycles, others keep 80% | not run | 2,918 cycles, 82.4% | `release_load_one_port` |
 | Reads a host can have outstanding with RREADY low | 66 single-line, 18 four-line (specification) | 66 and 18 | 66 and 18 | `read_capacity` |
 
-`make test` ran 104 rows (19 unit testbenches, 85 top-level runs), all
-passing, plus the one known-issue row below. `churn` passed on seeds 1 to 3 in
-both builds. Outside CI, on the seeds of `make regress` run one at a time
-before the final commits, it passed seeds 1 to 20 in the small build and 19
-of 20 in the large build (seed 18 fails, see below).
+`make test` ran 105 rows (19 unit testbenches, 86 top-level runs), all
+passing, with no known-issue row. `churn` passed on seeds 1 to 3 in both builds.
+Outside CI, `churn` was run on seeds 1 to 20 in both builds (the runs of `make
+regress`) on the RTL of commit 3cbf750 with the scoreboard of commit 3384ef5,
+and every seed passed. It has not been repeated on the RTL changes after that.
 
 | Check | Target | Result | Target name |
 |---|---|---|---|
-| Line coverage of `rtl/`, unit and top-level tests of both builds | 90% | 1,219 of 1,219 points (100%) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 644 of 646 points (99.7%) | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests of both builds | 90% | 1,259 of 1,259 points (100%) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 645 of 647 points (99.7%) | `make coverage` |
 | Test plan cover points | every point hit | 146 of 146 | `make coverage` |
 | Formal proofs | every task passes | 22 of 22 tasks | `make formal` |
 | Deliberate test bugs | every enabled row killed, at most two waived | 28 killed, 2 survivors waived (m06, m15) | `make mutants` |
@@ -144,51 +144,60 @@ Coverage counts the RTL under `rtl/` only. Assertions and other code under
 `ifndef SYNTHESIS` are left out, and so is the one branch arm listed with its
 reason in `dv/tests/cases/coverage_exclusions.txt`. Verilator 5.052 gives no
 count to the taken arm of an `if` whose body is a `return`, so
-`scripts/coverage.py` leaves out those five arms (in `clm_div3`, `clm_fifo`
-and `clm_host_rd`) and names each one in its report. Every unit is at or above
-90% of lines and of branches.
+`scripts/coverage.py` leaves out those six arms (in `clm_div3`, `clm_fifo`,
+`clm_host_rd` and `clm_port_arb`) and names each one in its report. Every unit
+is at or above 90% of lines and of branches.
 
-Synthesis of the small build (`make synth-small`, on the RTL of commit
-67f298a, before the host port's input registers) gives 655,482 cells, 89,130
-flops and 111 macros, and meets 320 MHz at the slow corner with 45.9 ps of
-slack under the layout's port delays and 856.0 ps between registers. The
-large build's host port alone (`make synth-large-clm_host_port`) has 173,135
-cells and 1,448.4 ps of slack inside the unit. Details are in
-[doc/synthesis.rst](doc/synthesis.rst).
+Both builds meet 320 MHz at the slow corner in synthesis, with no failing
+endpoint. The small build (`make synth-small`, RTL of commit 3cbf750) has
+666,267 cells, 90,030 flops and 111 macros, with 131.4 ps of slack under the
+layout's port delays and 763.7 ps between registers. The large build (`make
+synth-large`, commit 8cf616f) has 3,806,676 cells, 378,418 flops and 426
+macros, with 276.4 ps of slack and 501.9 ps between registers. Against the per-unit port budgets of the layout,
+QoS still misses by 12.2 ps and the memory port by 331.2 ps (`make
+synth-unit`). Details are in [doc/synthesis.rst](doc/synthesis.rst).
+
+`make gates` passes on the small build's netlist of commit 3cbf750: the netlist
+leaves reset from X with every control output known (Icarus, 245 s), and it
+passes the `smoke` test (Verilator, 2,576 cycles). For the smoke test every
+cell instance is written out as its function by `syn/cell_models.py`, whose
+two-state cell models are checked against the platform's cell models.
 
 Layout (`make pnr-<unit>`, ASAP7, 3,125 ps, slow and fast corners) has been
 run unit by unit from one configuration and one SDC. The units past what one
-flow run can hold on the build machine are taken at reduced sizes, as
-[doc/layout.rst](doc/layout.rst) explains. Slack is in ps.
+flow run can hold on the build machine are taken at reduced sizes or as their
+own blocks, as [doc/layout.rst](doc/layout.rst) explains. Slack is in ps.
 
 | Unit | Size | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
 |---|---|---|---|---|---|---|
 | `clm_maint` | large build | 11,643 | 271.8 / 785.9 | 100.2 / 39.6 | 0, 0 | pass |
 | `clm_ret_xbar` | small build | 10,307 | 325.6 / 764.5 | 56.6 / 9.5 | 0, 0 | pass |
-| `clm_pull_net` | small build | | | | | detailed routing not finished |
-| `clm_mgmt` | small build | | | | | missed, detailed placement failed after hold repair (1 run) |
-| `clm_extent_map` | large build | | -272.1 at WC before routing | | | missed (3 runs) |
-| `clm_qos` | 16 hosts, 2 ports | | -263.9 at WC after floorplan (full size) | | | missed, not laid out at the reduced size |
-| `clm_mem_port` | large build | | -231.5 at WC after synthesis | | | not laid out |
-| `clm_host_port` | large build | | -224.1 at WC after synthesis | | | not laid out |
+| `clm_host_order` | large build, commit 3cbf750 | 7,064 | 71.7 / 701.6 | 80.8 / 36.8 | 0, 0 | pass, changed since |
+| `clm_pull_net` | small build | | | | | no result, detailed routing killed for memory twice |
+| `clm_mgmt` | small build | | +29.2 at WC before routing | +20.0 before routing | | missed after two runs, hold buffers could not be legalized, or hold not met on a larger die |
+| `clm_extent_map` | large build, commit d7f50c2 | | -15.2 at WC after global routing | +20.2 after global routing | | missed, the lookup read reaches `o_lk_entry` without a register |
+| `clm_qos` | 16 hosts, 2 ports | | -263.9 at WC after floorplan, before the arbiter change | | | not laid out since the arbiter change |
+| `clm_tracker`, `clm_mem_port_wr`, `clm_mem_port_ret` | large build | | | | | not laid out |
+| `clm_host_rd`, `clm_host_wr`, `clm_host_req`, `clm_host_decode`, `clm_host_lists` | large build | | | | | not laid out |
 
-The `.ci/run` of commit 0d744c6 took 2,098 s (35 minutes), with two layout
-flows running on the same 8-core machine: lint about 1 minute, test 12.5,
-elab 4.4, coverage under 1, formal 4.6 and mutants 12.5.
+The `.ci/run` of commit 8cf616f took 2,119 s (35 minutes), with synthesis and
+layout runs on the same 8-core machine: lint about 1 minute, test 18.5, elab
+4.4, coverage under 1, formal 4.2 and mutants 7.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `churn` fails in the large build at seed 18 (listed as known in `make test`) | The scoreboard leaves the memory read of a read that HOST_DOWN dropped unclaimed when another host has a read of the same line pending. The matching of memory reads to host reads needs rework in the scoreboard. The failure has not been traced into the design, so a design fault behind it is not ruled out. |
-| Large build not timed at the top level | `make synth-large` synthesized the host port, memory port and management units but was stopped before the other units and the top-level timing run. No large-build slack is known beyond the host port's inside. |
-| Synthesis figures predate the host port's input registers | The small build was last synthesized on commit 67f298a. |
-| Layout incomplete | Two units pass the layout flow (`clm_maint`, and `clm_ret_xbar` at the small build's sizes). The port arbiter of `clm_qos` misses setup by 263.9 ps (32 cells deep) and must be pipelined. The extent map misses setup by 272.1 ps from the forward-map read data to `o_upd_rdata`, which needs a register, and its hold buffers could not be placed. Management could not place its hold buffers. The memory port and the host port (74,336 and 173,135 cells at full size) are too large for one flow run on the build machine and already miss at the slow corner after synthesis under the layout's port budget (-231.5 and -224.1 ps). The pull network's run had not finished. See [doc/layout.rst](doc/layout.rst). |
-| `make gates` fails | Its reset check passes on the small build's netlist, but Verilator had not finished building the netlist for the smoke test after 40 minutes, so the target has no smoke result and fails. |
+| Layout incomplete | Three units pass the layout flow (`clm_maint`, `clm_host_order`, and `clm_ret_xbar` at the small build's sizes), and `clm_host_order` has changed since its run. Management missed twice: hold repair of its inputs, which have no minimum delay against a clock tree of five or six levels, either could not be legalized (1,179 instances on a 130 um die) or stalled at -365.8 ps (170 um die). The extent map misses setup by 15.2 ps after global routing, from a forward-map macro to `o_lk_entry`, which has no register. The pull network met hold and global routing, but its detailed router was killed for memory twice. The memory port's and the host port's blocks and QoS after its arbiter change have not been laid out. |
+| Unit port budgets missed | In `make synth-unit`, QoS misses by 12.2 ps (a quota register driving 70 loads to `o_alloc`) and the memory port by 331.2 ps (the return grant through the return lists into the tracker's counts). Freeing the tracker entry a cycle after the grant met the budget but cost the large build's `release_load` its 80% target, so it was taken back. The host port has not been timed alone since its read path changed. |
+| Thin margin in `release_load` | The large build keeps 80.3% of a host's bandwidth against the 80% target. |
+| Small build synthesized before the timing changes | The small build and the netlist of `make gates` are of commit 3cbf750, before the timing changes to QoS, the extent map and the host port. |
+| Smoke test on rewritten cells | The netlist smoke test runs on a copy in which each cell instance is written out as its function. The cell models are checked against the platform's, but the rewritten netlist is not checked for equivalence with the original. |
 | Full-size proofs | The tracker is proved by induction at 4 entries and the ID order at 8 tags, and at full size only bounded (depths 8 and 7). The 16-host port arbiter is bounded at depth 6, because induction at 8 hosts did not finish in 15 minutes. The fence proof does not show that a zero-fill pass writes every line of the extent. See [doc/formal.rst](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy`, which no make target runs. A rerun had finished 760 of its 5,212 partitions after 10 minutes on a loaded machine. |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block. A controller that keeps running can still answer a transfer from before the reset. While its ID holds no line of that kind, the response is dropped and logged as a memory error. Once the ID carries a new line after initialization, the late response is taken as that line's and cannot be detected. |
-| CI time | Lint, test and elab took about 18 minutes together in the last `.ci/run`, over their ten-minute aim, and the whole run 35 minutes against an aim of half an hour, both on a machine shared with layout runs. The large build's testbench, built with coverage, takes most of the test time. |
+| Scoreboard limits after HOST_DOWN | The check for R or B after HOST_DOWN starts at the command's response, not at its APB write. A spurious extra memory read of a line that a dropped read never reached can be taken by that dropped read's line instead of being flagged. |
+| CI time | Lint, test and elab took about 24 minutes together in the last `.ci/run`, over their ten-minute aim, and the whole run 35 minutes against an aim of half an hour, both on a machine shared with synthesis and layout runs. The large build's testbench, built with coverage, takes most of the test time. |
 
-Release 1.0 is not marked. The layout, the large build's timing and the
-netlist smoke test above are still open.
+Release 1.0 is not marked. A release passes `make pnr`, and the layout above
+is incomplete.
