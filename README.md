@@ -127,9 +127,8 @@ builds. Later commits change documents and the layout configuration only.
 
 `make test` ran 105 rows (19 unit testbenches, 86 top-level runs), all
 passing, with no known-issue row. `churn` passed on seeds 1 to 3 in both builds.
-Outside CI, `churn` was run on seeds 1 to 20 in both builds (the runs of `make
-regress`) on the RTL of commit 3cbf750 with the scoreboard of commit 3384ef5,
-and every seed passed. It has not been repeated on the RTL changes after that.
+Outside CI, `make regress` on a clean clone of commit 927b4b5 (the RTL of
+8cf616f) passed `churn` on seeds 1 to 20 in both builds, in 415 s.
 
 | Check | Target | Result | Target name |
 |---|---|---|---|
