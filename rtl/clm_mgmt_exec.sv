@@ -532,7 +532,7 @@ module clm_mgmt_exec
         for (int w = 0; w < WINDOWS; w++) win_r[h][w] <= '0;
       end
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        qos_r[h] <= '{weight: WEIGHT_RESET, cap: '0, quota: QUOTA_RESET};
+        qos_r[h] <= QOS_RESET;
       end
       levels_r     <= '{level1: LEVEL1_RESET, level2: LEVEL2_RESET, level3: LEVEL3_RESET};
       zero_share_r <= ZERO_SHARE_RESET;

@@ -129,6 +129,8 @@ package clm_pkg;
     logic [QUOTA_W-1:0]  quota;
   } qos_cfg_t;
 
+  localparam qos_cfg_t QOS_RESET = '{weight: WEIGHT_RESET, cap: '0, quota: QUOTA_RESET};
+
   typedef struct packed {
     logic [THRESH_W-1:0] level1;
     logic [THRESH_W-1:0] level2;

@@ -60,7 +60,7 @@ module clm_qos
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        qos_r[h] <= '{weight: WEIGHT_RESET, cap: '0, quota: QUOTA_RESET};
+        qos_r[h] <= QOS_RESET;
       end
     end else begin
       qos_r <= i_qos;
@@ -72,7 +72,7 @@ module clm_qos
     if (!i_rst_n) begin
       for (int h = 0; h < NUM_HOSTS; h++) begin
         for (int l = 0; l < LINE_COUNTS; l++) begin
-          quota_limit_r[h][l] <= ROOM_W'(QUOTA_RESET) - ROOM_W'(l);
+          quota_limit_r[h][l] <= ROOM_W'(QOS_RESET.quota) - ROOM_W'(l);
         end
       end
     end else begin
