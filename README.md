@@ -110,7 +110,9 @@ platform, and `make gates` needs Icarus Verilog.
 
 The figures below come from `make test`, `make coverage` and the other CI
 targets in one `.ci/run` on a clean clone of commit 8cf616f, seed 1, both
-builds. Later commits change documents and the layout configuration only.
+builds. Later commits change documents and the layout configuration, and
+give the QoS reset setting one package constant (commit 29d76e6), after which
+`make lint` and the QoS, management and reset tests were run again.
 
 | Target | Requirement | Large build | Small build | Test |
 |---|---|---|---|---|
