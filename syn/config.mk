@@ -27,11 +27,11 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = $(or $(MACRO_HALO_$(DESIGN_NAME)),2 2)
+export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# openroad threads, kept low because other jobs share the machine
-export NUM_CORES ?= 4
+# openroad threads, kept low because two or three units are laid out at once
+export NUM_CORES ?= 3
 
 # layout, taken unit by unit through SYNTH_TOP
 export PLACE_DENSITY ?= 0.5
@@ -39,12 +39,6 @@ export PLACE_DENSITY ?= 0.5
 # repair aims past zero because the final timing uses extracted parasitics, not estimates
 export SETUP_SLACK_MARGIN ?= 20
 export HOLD_SLACK_MARGIN ?= 20
-
-# hold buffers allowed after clock tree synthesis and global routing, as a share of the instances
-export HOLD_BUFFER_PERCENT ?= 100
-export HOLD_DELAY_CELLS = $(HOLD_DELAY_CELLS_$(DESIGN_NAME))
-export PRE_CTS_TCL = $(ROOT)/syn/repair_hold.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(ROOT)/syn/repair_hold.tcl
 
 # slack, cells and routing per corner for scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(ROOT)/syn/pnr_final.tcl
@@ -54,67 +48,25 @@ export POST_FINAL_REPORT_TCL = $(ROOT)/syn/pnr_final.tcl
 # with a fifth left for corners and straps.
 PIN_DIE_clm_qos = 100
 PIN_DIE_clm_ret_xbar = 100
-# The pull network is given more edge than its pins need, so that its delay cells and their
-# padding find room near the registers.
-PIN_DIE_clm_pull_net = 140
-# Management at 170 um and a density of 0.35 took a sixth clock tree level and could not meet
-# hold, so it stays at its pin size although its hold buffers could not all be legalized there.
+PIN_DIE_clm_pull_net = 110
 PIN_DIE_clm_mgmt = 130
 # The memory port's return path has 4,730 pins, more than a 30% core around its macros has edge
 # for.
 PIN_DIE_clm_mem_port_ret = 150
 PIN_DIE = $(PIN_DIE_$(DESIGN_NAME))
 
-# The return path's read buffer macros take about 16 hold buffers on every write data pin. With
-# the 2 um halo the placer packed the macros halo to halo and against the core edge, where the
-# platform cuts every row within 2 um of a macro, so no row was left beside their pins and 113
-# hold buffers could not be legalized. A 6 um halo leaves 4 um of rows at each pin edge.
-MACRO_HALO_clm_mem_port_ret = 6 6
-
-# The fakeram7 macros are nearly all of the extent map's area. Packing its core tighter keeps the
-# clock tree to the macros and their read wires short. At 65% its hold buffers at the macro
-# inputs could not all be legalized, so it is left at 55%.
+# The fakeram7 macros are nearly all of the extent map's area. At 55% the core is 389 um square,
+# which leaves a 40 um channel between its two macro rows. At 65% the channel would be 9 um.
 UTILIZATION_clm_extent_map = 55
 
 # The extent map's macros are placed in two rows by syn/extent_map_macros.tcl, in the order the
 # flow's macro placer chose for them. Each row stands 8 um off the core edge, so that the output
 # buffers of o_lk_entry sit beside the read-data end of their macro instead of in the channel
 # between the rows, and the lookup entry pins are held on that edge next to their macro.
-# The clock pin is held at the middle of the left edge, level with that channel, which carries
-# both clock trees. Placed by the flow it went to a corner, from which the clock took 160 ps at
-# WC to reach the root of the trees, on every path from a macro to o_lk_entry.
 IO_CONSTRAINTS_clm_extent_map = $(ROOT)/syn/extent_map_pins.tcl
 export IO_CONSTRAINTS = $(IO_CONSTRAINTS_$(DESIGN_NAME))
 MACRO_PLACEMENT_TCL_clm_extent_map = $(ROOT)/syn/extent_map_macros.tcl
 export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_TCL_$(DESIGN_NAME))
-
-# The host port's read and write paths hold eight and nine fakeregfile macros, and each macro
-# input needs hold buffers for the clock tree's insertion delay. Their core is left at 30% so
-# that the buffers can be legalized next to the macros, where the extent map's could not.
-UTILIZATION_clm_host_rd = 30
-UTILIZATION_clm_host_wr = 30
-
-# The pull network's 1,200 data registers need up to 150 ps of hold delay each at the fast
-# corner, more than plain buffers reach within the buffer limit.
-HOLD_DELAY_CELLS_clm_pull_net = HB*xp67_ASAP7*
-
-# The extent map's lookup inputs need up to 420 ps of hold delay at the macro pins. Plain
-# buffers for that left too many cells around the macros to legalize, and the delay cells
-# give the same delay with fewer.
-HOLD_DELAY_CELLS_clm_extent_map = HB*xp67_ASAP7*
-
-# The host port's read path takes its return data straight into the reorder buffer macros,
-# and plain hold buffers stalled at -180 ps on those inputs after adding 14% to the area.
-HOLD_DELAY_CELLS_clm_host_rd = HB*xp67_ASAP7*
-
-# The delay cells' pins can only be reached from a free track beside the cell, so every cell of
-# a unit that uses them is placed two sites clear of its neighbors. Without that gap the detailed
-# router left the pull network with M2 end-of-line violations next to the delay cells.
-CELL_PAD_clm_pull_net = 2
-CELL_PAD_clm_extent_map = 2
-CELL_PAD_clm_host_rd = 2
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(or $(CELL_PAD_$(DESIGN_NAME)),0)
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(or $(CELL_PAD_$(DESIGN_NAME)),0)
 
 ifneq ($(PIN_DIE),)
 export DIE_AREA = 0 0 $(PIN_DIE) $(PIN_DIE)

@@ -12,8 +12,21 @@ set unit_share [expr {0.4 * $clk_period}]
 set wire_share [expr {0.2 * $clk_period}]
 set io_max [expr {$unit_share + $wire_share}]
 
-# A neighbor's register can drive an input over an abutting wire, and its clock tree is not
-# taken to arrive later than this unit's, so an input is given no minimum delay.
+# neighbor clock
+# On the chip a neighbor's registers sit behind a clock tree balanced to this unit's, so every
+# port delay is taken from the clock pin of one of this unit's own registers. Before clock tree
+# synthesis that pin has the ideal clock. After it, each corner's propagated arrival there stands
+# for the neighbor's insertion delay at that corner, which one early and late pair of latencies
+# on a virtual clock cannot do for the slow and the fast corner at once. The first register by
+# name is taken so that every flow step reads the same pin.
+set clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend clock_pins [get_full_name $pin]
+}
+set neighbor_clock [lindex [lsort $clock_pins] 0]
+
+# A neighbor's register can drive an input over an abutting wire, so an input is given no
+# minimum delay.
 set in_min 0
 
 # An output must stay stable past the receiving register's hold time plus the skew allowed
@@ -21,10 +34,13 @@ set in_min 0
 set out_min -50
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+foreach {delay value ports} [list \
+  set_input_delay "-max $io_max" $data_inputs \
+  set_input_delay "-min $in_min" $data_inputs \
+  set_output_delay "-max $io_max" [all_outputs] \
+  set_output_delay "-min $out_min" [all_outputs]] {
+  $delay {*}$value -clock clk -reference_pin [get_pins $neighbor_clock] $ports
+}
 
 # A path from an input straight to an output crosses the unit within the cycle (a crossbar or an
 # arbiter grant). It is taken between registered ports of both neighbors, so it gets one unit
