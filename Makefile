@@ -156,7 +156,9 @@ PNR_PARAMS_clm_mem_port_wr := DEV_AW 42
 PNR_PARAMS_clm_mem_port_ret := NUM_HOSTS 16
 PNR_PARAMS_clm_host_wr := NUM_PORTS 8
 PNR_PARAMS_clm_host_decode := FMAP_ENTRIES 2048
-PNR_PARAMS_clm_host_lists := NUM_PORTS 8 DEV_AW 42
+# the request lists synthesize to 79,765 cells with eight memory ports, past one flow run, so they
+# are laid out with two, each port's lists at full size
+PNR_PARAMS_clm_host_lists := NUM_PORTS 2 DEV_AW 42
 
 # PNR_STEP=synth stops a unit after synthesis, and a later run goes on from there
 PNR_STEP ?= finish
