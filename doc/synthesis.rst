@@ -5,53 +5,35 @@ Both builds are synthesized with Yosys (read through slang) on the ASAP7
 standard cells of the OpenROAD flow scripts and timed with OpenSTA at 320 MHz
 (a 3,125 ps clock) in the slow corner. ``make synth`` runs both builds,
 ``make synth-small`` and ``make synth-large`` one each, and ``make synth-unit
-UNIT=<module>`` one module at its default parameters. The runs need
-``FLOW_HOME`` and are not part of CI. Every figure below was measured by the
-target named with it.
+UNIT=<module>`` one module at its default parameters, which are the large
+build's. The runs need ``FLOW_HOME`` and are not part of CI. Every figure below
+names the target that measured it.
 
 Flow
 ----
 
-The flow configuration (``syn/config.mk``) and the constraints
-(``syn/constraint.sdc``) are shared with the layout flow. Synthesis uses the
-flow's own Yosys script with the slang front end. ABC maps each unit against
-the clock period, and the adder map of the flow is left out. The units and
+Synthesis uses the flow's own Yosys script with the slang front end and the
+configuration of the layout flow (``syn/config.mk``). ABC maps each unit
+against the clock period, and the flow's adder map is left out. The units and
 their blocks keep their hierarchy (``syn/keep.tcl``), so cell counts and path
-names stay per unit. ABC therefore does not optimize across a unit boundary,
-and every instance of a unit is mapped on its own.
+names stay per unit. ABC therefore maps every instance of a unit on its own
+and does not optimize across a unit boundary.
 
 Timing is run by ``syn/sta.tcl`` in OpenSTA on the Yosys netlist, with the
-slow-corner libraries only and ideal clocks. The script stops with an error
-when ``check_setup`` finds an unclocked register, an unconstrained endpoint
-or a combinational loop, and when the worst setup slack is negative.
+slow-corner (SS) libraries of the RVT cells and the macros, ideal clocks and
+the constraints of the layout flow (``syn/constraint.sdc``, see Colima-PMC
+layout, Constraints). Hold is not checked. The reset ``i_rst_n`` is a false
+path, because it has no buffer tree before placement and its fanout to every
+control register would give a figure that says nothing about the logic. The
+script fails when ``check_setup`` finds an unclocked register, an
+unconstrained endpoint or a combinational loop, or when the worst setup slack
+is negative. Yosys does not read the constraints, so they change the timing
+figures but not the netlist.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Setting
-     - Value
-   * - Clock
-     - ``i_clk``, 3,125 ps, ideal
-   * - Input and output delay
-     - 1,875 ps on every data port (60% of the period), 0 ps minimum on
-       inputs and -50 ps on outputs
-   * - Input to output
-     - 5,000 ps maximum delay, port delays included
-   * - Libraries
-     - ASAP7 RVT cells, slow corner (SS), with the fakeram7 and fakeregfile
-       macros
-   * - Reset
-     - ``i_rst_n`` is a false path
-   * - Hold
-     - not checked before clock tree synthesis
-
-The port delays are those of the layout flow, which gives a path between two
-units 40% of the period in each unit and 20% in the wire between them. Yosys
-does not read them, so they change the timing figures but not the netlist.
-
-The reset is a false path because it has no buffer tree before placement, and
-its fanout of every control register would otherwise give a figure that says
-nothing about the logic.
+The port delays count from the clock pin of one register, which has no latency
+under an ideal clock. The figures below were measured with the delays set on
+the clock itself, before commit 0de7e0e, which gives the same delays under an
+ideal clock.
 
 RAMs
 ----
@@ -60,329 +42,175 @@ In synthesis, ``syn/clm_ram_1p.sv`` and ``syn/clm_ram_1r1w.sv`` take the place
 of the behavioral wrappers in ``rtl/``. They build each array from the
 platform's macros, in columns for a wide word and in rows for a deep one. A
 deep array registers the row of the last read to steer its output, so the
-output holds between reads as the behavioral wrapper's does.
+output holds between reads as the behavioral wrapper's does. The register-file
+macros have a bit mask, which is held at all ones because every write is a
+whole word.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Wrapper
-     - Depth
-     - Macro
-   * - ``clm_ram_1p``
-     - 2,048 or more
-     - ``fakeram7_2048x39``
-   * - ``clm_ram_1p``
-     - 256 to 2,047
-     - ``fakeram7_256x32``, ``fakeram7_256x34`` or ``fakeram7_256x256``
-   * - ``clm_ram_1p``
-     - 128 to 255
-     - ``fakeram7_128x64``
-   * - ``clm_ram_1p``
-     - up to 127
-     - ``fakeram7_64x21``, ``fakeram7_64x25``, ``fakeram7_64x28`` or
-       ``fakeram7_64x256``
-   * - ``clm_ram_1r1w``
-     - up to 32
-     - ``fakeregfile_32x46``
-   * - ``clm_ram_1r1w``
-     - 33 to 64
-     - ``fakeregfile_64x64``
-   * - ``clm_ram_1r1w``
-     - 65 or more
-     - ``fakeregfile_128x64``
-
-The register-file macros have a bit mask, which is held at all ones because
-every write is a whole word.
+=================  ==============  ==================================================================
+Wrapper            Depth           Macro
+=================  ==============  ==================================================================
+``clm_ram_1p``     2,048 or more   ``fakeram7_2048x39``
+``clm_ram_1p``     256 to 2,047    ``fakeram7_256x32``, ``fakeram7_256x34`` or ``fakeram7_256x256``
+``clm_ram_1p``     128 to 255      ``fakeram7_128x64``
+``clm_ram_1p``     up to 127       ``fakeram7_64x21``, ``fakeram7_64x25``, ``fakeram7_64x28`` or
+                                   ``fakeram7_64x256``
+``clm_ram_1r1w``   up to 32        ``fakeregfile_32x46``
+``clm_ram_1r1w``   33 to 64        ``fakeregfile_64x64``
+``clm_ram_1r1w``   65 or more      ``fakeregfile_128x64``
+=================  ==============  ==================================================================
 
 Large build unit by unit
 ------------------------
 
-The large build is not synthesized in one Yosys run. Every instance of a unit
-is mapped on its own, so such a run would map sixteen host ports, each larger
-than those of the small build, whose whole run already takes close to an hour,
-and it would hold them all in memory at once. ``make synth-large`` therefore
+Because every instance of a unit is mapped on its own, one Yosys run of the
+large build would map sixteen host ports, each larger than those of the small
+build, and hold them all in memory at once. ``make synth-large`` therefore
 synthesizes every top-level unit alone at full size (``make
 synth-large-<unit>``) and then the top level with those units as black boxes.
 OpenSTA links one netlist of each unit into every instance of it. The host
-port, of which there are sixteen, takes part through a timing model of its own
-netlist (written by ``write_timing_model``). Its own run times the paths
-inside it, and every other path, including those that cross a unit boundary,
-is timed in the top-level run.
-
-The small build is synthesized whole by ``make synth-small``.
+port takes part through a timing model of its own netlist (written by
+``write_timing_model``). Its own run times the paths inside it, and the
+top-level run times every other path, including those that cross a unit
+boundary. The small build is synthesized whole by ``make synth-small``.
 
 Results
 -------
 
-Both builds meet 320 MHz at the slow corner, with no failing endpoint. The
-small build was synthesized on the RTL of commit 3cbf750, before the timing
-changes under Unit port budgets below. The large build was synthesized and
-timed on the RTL of commit 8cf616f.
+Both builds meet 320 MHz at the slow corner, with no failing endpoint. Slack is
+in ps, and the cell area leaves out the macros.
 
-.. list-table::
-   :header-rows: 1
+=========  ======================  =======  =========  =======  ======  =========  ============  ====================
+Build      Target                  Commit   Cells      Flops    Macros  Cell area  Worst setup   Register to register
+                                                                        (um2)      slack         slack
+=========  ======================  =======  =========  =======  ======  =========  ============  ====================
+small      ``make synth-small``    3cbf750  666,267    90,030   111     86,852     131.4         763.7
+large      ``make synth-large``    8cf616f  3,806,676  378,418  426     464,486    276.4         501.9
+=========  ======================  =======  =========  =======  ======  =========  ============  ====================
 
-   * - Build
-     - Cells
-     - Flops
-     - Macros
-     - Cell area (um2)
-     - Worst setup slack (ps)
-     - Failing endpoints
-   * - small (``make synth-small``)
-     - 666,267
-     - 90,030
-     - 111
-     - 86,852
-     - 131.4
-     - 0
-   * - large (``make synth-large``)
-     - 3,806,676
-     - 378,418
-     - 426
-     - 464,486
-     - 276.4
-     - 0
+The small build's macros are one ``fakeram7_2048x39``, eight
+``fakeram7_256x32``, 16 ``fakeregfile_128x64`` and 86 ``fakeregfile_64x64``.
+The small build's RTL precedes the changes under Unit port budgets below. Its
+form of QoS came to 80,813 cells at full size, against the 114,052 of the
+large build's. Per unit:
 
-The cell area leaves out the macros. The macros of the small build are one
-``fakeram7_2048x39``, eight ``fakeram7_256x32``, 16 ``fakeregfile_128x64`` and
-86 ``fakeregfile_64x64``. Per unit:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Small build copies
-     - Small build cells
-     - Small build flops
-     - Large build copies
-     - Large build cells
-     - Large build flops
-   * - ``clm_host_port``
-     - 4
-     - 457,873
-     - 62,880
-     - 16
-     - 2,740,000
-     - 272,272
-   * - ``clm_mem_port``
-     - 2
-     - 141,739
-     - 17,276
-     - 8
-     - 599,704
-     - 72,816
-   * - ``clm_ret_xbar``
-     - 1
-     - 4,914
-     - 24
-     - 1
-     - 134,370
-     - 320
-   * - ``clm_qos``
-     - 1
-     - 6,965
-     - 524
-     - 1
-     - 114,052
-     - 6,088
-   * - ``clm_pull_net``
-     - 1
-     - 9,511
-     - 1,172
-     - 1
-     - 110,602
-     - 4,784
-   * - ``clm_mgmt``
-     - 1
-     - 40,925
-     - 7,543
-     - 1
-     - 95,446
-     - 20,363
-   * - ``clm_maint``
-     - 1
-     - 3,745
-     - 582
-     - 1
-     - 10,903
-     - 1,668
-   * - ``clm_extent_map``
-     - 1
-     - 579
-     - 29
-     - 1
-     - 1,399
-     - 107
-   * - ``clm_pmc`` (own cells)
-     - 1
-     - 16
-     - 0
-     - 1
-     - 200
-     - 0
-
-The small build's QoS is that of commit 3cbf750. Its port arbiters were
-restructured afterwards, which took QoS from 80,813 to 114,052 cells in the
-large build.
+===========================  ============  ===========  ===========  ============  ===========  ===========
+Unit                         Small copies  Small cells  Small flops  Large copies  Large cells  Large flops
+===========================  ============  ===========  ===========  ============  ===========  ===========
+``clm_host_port``            4             457,873      62,880       16            2,740,000    272,272
+``clm_mem_port``             2             141,739      17,276       8             599,704      72,816
+``clm_ret_xbar``             1             4,914        24           1             134,370      320
+``clm_qos``                  1             6,965        524          1             114,052      6,088
+``clm_pull_net``             1             9,511        1,172        1             110,602      4,784
+``clm_mgmt``                 1             40,925       7,543        1             95,446       20,363
+``clm_maint``                1             3,745        582          1             10,903       1,668
+``clm_extent_map``           1             579          29           1             1,399        107
+``clm_pmc`` (own cells)      1             16           0            1             200          0
+===========================  ============  ===========  ===========  ============  ===========  ===========
 
 The large build's host port (``make synth-large-clm_host_port``) has 171,250
 cells, 17,017 flops, 21 macros and 20,936 um2 of cell area. Its worst path
-inside the unit, from the request stage's write input register
+inside the unit runs from the request stage's write input register
 (``u_req/u_write_in``) to the decode's line offset
-(``u_decode/stage2_line_offset_r``), has 1,041.2 ps of slack. Its ports are
+(``u_decode/stage2_line_offset_r``), with 1,041.2 ps of slack. Its ports are
 timed with the top level.
 
-.. list-table::
-   :header-rows: 1
+==========================================  =======  =====  ======  ===============
+Block of ``clm_host_port``, large build     Cells    Flops  Macros  Cell area (um2)
+==========================================  =======  =====  ======  ===============
+``u_lists``                                 80,862   4,497  2       8,968
+``u_wr``                                    38,590   5,844  9       5,210
+``u_rd``                                    32,070   5,050  8       4,390
+``u_req``                                   9,642    1,209  0       1,227
+``u_decode``                                7,973    241    0       892
+``clm_host_port`` (own cells)               2,113    176    2       249
+==========================================  =======  =====  ======  ===============
 
-   * - Block of ``clm_host_port``, large build
-     - Cells
-     - Flops
-     - Macros
-     - Cell area (um2)
-   * - ``u_lists``
-     - 80,862
-     - 4,497
-     - 2
-     - 8,968
-   * - ``u_wr``
-     - 38,590
-     - 5,844
-     - 9
-     - 5,210
-   * - ``u_rd``
-     - 32,070
-     - 5,050
-     - 8
-     - 4,390
-   * - ``u_req``
-     - 9,642
-     - 1,209
-     - 0
-     - 1,227
-   * - ``u_decode``
-     - 7,973
-     - 241
-     - 0
-     - 892
-   * - ``clm_host_port`` (own cells)
-     - 2,113
-     - 176
-     - 2
-     - 249
-
-A run of ``make synth-small`` took 67 minutes in Yosys (2.0 GB peak) and 81
-minutes in all, on a machine shared with other jobs. ABC maps every instance of
-a unit again, so the four host ports take most of that time. In ``make
-synth-large`` the host port took 29 minutes, QoS 17, management 11 and the
-memory port 6, and the top-level timing run 12 minutes (4.1 GB).
+``make synth-small`` took 81 minutes, 67 of them in Yosys (2.0 GB peak), on a
+machine shared with other jobs. ABC maps every instance of a unit again, so
+the four host ports take most of that time. In ``make synth-large`` the host
+port took 29 minutes, QoS 17, management 11 and the memory port 6, and the
+top-level timing run 12 minutes (4.1 GB).
 
 Worst paths
 -----------
 
-In the small build (``make synth-small``) the worst path runs from a host's
-BREADY input (``i_h_bready``) into the write side's ID order
-(``g_host[*].u_host_port/u_wr/u_order/tail_r``), with 131.4 ps of slack, most
-of the cycle being taken by the 1,875 ps input delay. The worst path between
-two registers starts at the zero-fill queue head of the maintenance engine
-(``u_maint/head_r``), passes the port arbiter's grant and the tracker's
-allocation and hazard check, and ends at the tracker's issue flags
-(``g_port[*].u_mem_port/u_tracker/issued_r``), with 763.7 ps of slack.
-
-In the large build the worst path runs from a host's RREADY input
-(``i_h_rready``) to the host port's timing model, with 276.4 ps of slack, and
-the worst path between two registers is again the one from ``u_maint/head_r``
-to ``u_tracker/issued_r``, with 501.9 ps. The return crossbar's grant reaches
-the tracker's epoch counts (``u_return/o_ret_req`` to
-``u_tracker/epoch_cnt_r``) with 557.9 ps.
-
 These runs time the whole design, so a path that crosses a unit boundary is
-timed in full.
+timed in full. In the small build the worst path runs from a host's BREADY
+input (``i_h_bready``) into the write side's ID order
+(``g_host[*].u_host_port/u_wr/u_order/tail_r``), most of it in the 1,875 ps
+input delay. In the large build it runs from a host's RREADY input
+(``i_h_rready``) to the host port's timing model. In both builds the worst
+path between registers starts at the maintenance engine's zero-fill queue head
+(``u_maint/head_r``) and passes the port arbiter's grant and the tracker's
+allocation and hazard check to the tracker's issue flags
+(``g_port[*].u_mem_port/u_tracker/issued_r``). The large build's return grant
+reaches the tracker's epoch counts (``u_return/o_ret_req`` to
+``u_tracker/epoch_cnt_r``) with 557.9 ps of slack.
 
 Unit port budgets
 -----------------
 
-The layout takes the block unit by unit, and its constraints give each unit
-1,250 ps of a path that crosses a unit boundary. ``make synth-unit
-UNIT=<module>`` synthesizes one module alone at the large build's parameters
-and times it against those budgets. The units below missed them, in this
-timing or, for the extent map, only after clock tree synthesis in layout
-(-272.1 ps into ``o_upd_rdata``). Slack is the worst at the slow corner, in
-ps.
+The layout gives each unit 1,250 ps of a path that crosses a unit boundary.
+``make synth-unit UNIT=<module>`` synthesizes one module alone at the large
+build's parameters and times it against that budget. The units below are
+those whose budget shapes their RTL. Slack is the worst at the slow corner, in
+ps. The host port's write path and request lists were timed by hand in
+OpenROAD with ``syn/constraint.sdc`` on the netlists of the synthesis step of
+``make pnr-<unit>``, and ``make synth-unit`` has not been run for either.
 
-.. list-table::
-   :header-rows: 1
+====================  ======  ====================================================  =======
+Unit                  Slack   Worst path                                            Commit
+====================  ======  ====================================================  =======
+``clm_qos``           59.9    ``g_port[0].u_port_arb/quota_limit_r`` to             49962f1
+                              ``o_alloc``
+``clm_mem_port``      208.1   ``i_alloc`` to ``u_tracker/issued_r``                 7f3ea14
+``clm_extent_map``    903.2   not recorded                                          d7f50c2
+``clm_host_port``     -114.1  ``i_ret`` to ``u_rd/u_order/next_r``                  e17a26a
+``clm_host_rd``       38.7    ``i_ret`` to ``serve_addr_r``                         0e43ac9
+``clm_host_wr``       -2.3    ``acked_r`` to ``o_slot_free``, 26 cells deep         711f5ae
+``clm_host_lists``    190.1   ``i_done_tag`` to ``next_r``                          711f5ae
+====================  ======  ====================================================  =======
 
-   * - Unit
-     - Before
-     - After
-     - Change
-   * - ``clm_qos``
-     - -351.9 (``charge_lines_r`` to ``o_adm_last``)
-     - 59.9 (``g_port[0].u_port_arb/quota_limit_r`` to ``o_alloc``)
-     - QoS settings registered on entry, deficit signs kept in registers,
-       three candidate sets searched side by side, a copy of the quota
-       limits registered in every port arbiter
-   * - ``clm_extent_map``
-     - 890.7 (macro read to ``o_upd_rdata``)
-     - 903.2
-     - update and ownership read data registered, management reads them a
-       cycle later
-   * - ``clm_host_port``
-     - -230.5 (``i_chan`` to ``u_lists/next_r``)
-     - -114.1 (``i_ret`` to ``u_rd/u_order/next_r``)
-     - channel interleave registered on entry
-   * - ``clm_host_rd``
-     - -134.7 (``i_ret`` to ``u_order/next_r``)
-     - 38.7 (``i_ret`` to ``serve_addr_r``)
-     - bypass terms kept per tag in registers, ID-order link masked late by
-       the release
-   * - ``clm_mem_port``
-     - -331.2 (``i_ret_gnt_host`` to ``u_tracker/o_busy``)
-     - 208.1 (``i_alloc`` to ``u_tracker/issued_r``)
-     - the return grant only selects between tracker counts prepared from
-       the heads of the return lists
+The RTL keeps these paths short in the following ways.
 
-The host port has not been timed alone since its read path changed, so its
-figure after both changes is not known. QoS missed by 12.2 ps on a quota
-limit register that drove 70 loads across the eight arbiters. Each port
-arbiter now registers its own copy of the limits (commit 49962f1), which
-leaves 59.9 ps and grows QoS from 114,052 to 132,067 cells. In the memory port, freeing a returned read's tracker
-entry a cycle after its grant gave 142.8 ps of slack, but it held every read's
-entry a cycle longer, and the large build's ``release_load`` then kept 77.9% of
-a host's bandwidth against the 80% target, so the change was taken back.
-Instead, the return path now reads the epoch of every host's list head ahead
-of the grant and passes the granted host and its head's epoch to the tracker.
-The tracker prepares each host's and each epoch's count without the grant, and
-the grant only chooses between that count and one less. The entry is freed in
-the same cycle as before, and ``release_load`` keeps 80.3% in the large build.
-After the change (commit 7f3ea14) the paths from ``i_ret_gnt_host`` have at
-least 212.6 ps of slack (273.5 ps into ``u_tracker/epoch_cnt_r``), and the
-memory port grows from 74,963 to 76,647 cells.
+* QoS registers its settings on entry, keeps the deficit signs in registers
+  and searches its three candidate sets side by side. Each port arbiter
+  registers its own copy of the quota limits, because a single copy loads the
+  compares of all eight arbiters (70 loads). QoS has 132,067 cells.
+* In the memory port the return grant only selects between tracker counts
+  prepared from the heads of the return lists, so a read's tracker entry can
+  still be freed in its grant cycle. Freeing it a cycle later holds every
+  read's entry a cycle longer, and the large build's ``release_load`` then
+  keeps 77.9% of a host's bandwidth against the 80% target. The paths from
+  ``i_ret_gnt_host`` keep at least 212.6 ps, and the memory port has 76,647
+  cells.
+* The extent map registers its update and ownership read data, which
+  management reads a cycle later.
+* The host port registers the channel interleave on entry. Its read path keeps
+  the bypass terms per tag in registers and masks the ID-order link late with
+  the release.
+
+The write path misses by 2.3 ps at WC (+646.7 ps at BC), through the
+line-count compare, the ready vector, the response pick and the mask of the
+picked run. The host port has not been timed alone since its read path
+(commit 0e43ac9) and decode (commit 2401608) changed, so its slack on the
+current RTL is not known.
 
 Reports
 -------
 
 Each run writes its reports under ``<build folder>/syn/<build>/reports``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Report
-     - Contents
-   * - ``synth_units.txt``
-     - cells, flops, macros and cell area per unit
-   * - ``synth_paths.txt``
-     - the worst path of each of the 20 worst endpoints
-   * - ``synth_groups.txt``
-     - endpoints within 1,000 ps of failing, ranked by register pair
-   * - ``synth_group_paths.txt``
-     - one full path of each of the first 30 register pairs
-   * - ``synth_setup.txt``
-     - the findings of ``check_setup``, empty when clean
-   * - ``synth_slack.txt``
-     - worst slack, failing endpoints and the run's status
+===========================  ===============================================================
+Report                       Contents
+===========================  ===============================================================
+``synth_units.txt``          cells, flops, macros and cell area per unit
+``synth_paths.txt``          the worst path of each of the 20 worst endpoints
+``synth_groups.txt``         endpoints within 1,000 ps of failing, ranked by register pair
+``synth_group_paths.txt``    one full path of each of the first 30 register pairs
+``synth_setup.txt``          the findings of ``check_setup``, empty when clean
+``synth_slack.txt``          worst slack, failing endpoints and the run's status
+===========================  ===============================================================
 
 Gate-level checks
 -----------------
