@@ -343,13 +343,10 @@ measured. The return crossbar's bound of 6 cycles is tight at 4 hosts and 2
 ports, because a bounded run with ``WAIT_BOUND`` 5 finds a request that waits
 6 cycles.
 
-``make formal-deep`` ran the jobs below with the same wrappers and assumptions,
-two tasks at a time, on the tracker of commit de79cd7 (with the return grant's
-host and epoch inputs), on a machine shared with layout runs and CI. An
-earlier run on the tracker before that change took 117 s and 763 s, so the
-bounded run's time depends mostly on the load. The 6-entry induction is kept
-outside CI because its time also varies with the load (226 s in a run by hand
-with an earlier form of the range assumption).
+The jobs below were run by ``make formal-deep`` with the same wrappers and
+assumptions, two tasks at a time, on the tracker of commit de79cd7, on a
+machine shared with layout runs and CI. Their times depend mostly on the
+machine's load, so the 6-entry induction is kept outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -492,21 +489,20 @@ property. The other faults were not run at these sizes.
      - a pass ends when every line has been granted, not answered
 
 Every lemma was also shown to fail under a fault of the state it constrains.
-The new lemmas failed in bounded runs and in their testbenches at seed 1 under
+These lemmas failed in bounded runs and in their testbenches at seed 1 under
 these faults: a picker pointer that clears only the bit above the winner
 (``lemma_pointer``), a release queue count that misses a retire in a cycle
 with a push (``lemma_queue``), a walker that starts one line short
 (``lemma_walker``) and a queued operation stored with a changed bit
 (``lemma_marked``).
 
-Each port arbiter registers its own copy of the quota limits (commit 49962f1).
-The induction of ``clm_port_arb small`` then needs ``lemma_limits``, which
-ties that copy to the limits computed from the registered settings, and to
-the reset limits in the cycle after a reset. With one limit entry off by one
-in a copy of the tree, the lemma failed in the props testbench and in bounded
-runs of the small (depth 5) and large (depth 6) tasks. With the lemma,
-``formal/run.sh`` proved the small task by induction at depth 2 in 119 s and
-bounded the large task at depth 6 in 302 s (commit ed2933f).
+The induction of ``clm_port_arb small`` needs ``lemma_limits``, which ties
+each port arbiter's own copy of the quota limits to the limits computed from
+the registered settings, and to the reset limits in the cycle after a reset.
+With one limit entry off by one in a copy of the tree, the lemma failed in the
+props testbench and in bounded runs of the small (depth 5) and large (depth 6)
+tasks. At commit ed2933f, ``formal/run.sh`` proved the small task by induction
+at depth 2 in 119 s and bounded the large task at depth 6 in 302 s.
 
 Equivalence proofs of waived test bugs
 --------------------------------------
@@ -561,15 +557,15 @@ Limits
   depth 8 with all 64 usable (12 in ``make formal-deep``). The host-order
   chains are proved by induction at 8 tags with all usable and at 64 tags
   with at most six in use, and to depth 7 with all 64. Induction at 8 tracker
-  entries, with the lemmas as they stand, was still undecided after 40
-  minutes with yices and 55 minutes with boolector, and a bitwuzla run was
-  stopped after 10 minutes. Larger windows did not finish within ten minutes.
+  entries, with the present lemmas, is undecided after 40 minutes with yices,
+  55 with boolector and 10 with bitwuzla. Larger windows do not finish within
+  ten minutes.
   The shipped size with every entry usable stays bounded, because the lemmas
   over all pairs and triples of 64 entries are too large to build.
 * ``wait_bound`` is proved at 4 hosts and 2 ports only. No bound is proved
   for the large build's crossbar.
 * The port arbiter is proved by induction at 4 hosts and to depth 6 at 16
-  hosts. Induction did not finish within 15 minutes at 8 hosts, nor within
+  hosts. Induction does not finish within 15 minutes at 8 hosts, nor within
   ten at 16, so 16 hosts stay bounded.
 * The maintenance proof does not show that a pass writes every line of the
   extent's port-local range, nor when a HOST_DOWN completes. Both are
