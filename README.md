@@ -192,16 +192,10 @@ own blocks, as [doc/layout.rst](doc/layout.rst) explains. Slack is in ps.
 | `clm_mgmt` | small build, 3cbf750 | | +29.2 at WC before routing | +20.0 before routing | | missed after two runs, hold buffers not legalized or hold not met |
 | `clm_pull_net` | small build, 3cbf750 | | met after global routing | met after global routing | 2,094 violations | missed after four runs, router violations next to the hold delay cells |
 
-The figures of `clm_maint` and `clm_ret_xbar` were recorded in commit
-0d744c6, and the RTL of both is unchanged since. The host port's blocks are
-unchanged since commit 711f5ae. QoS and the host port's read
-and write paths miss at their port budgets. A path from a register to an
-output gets 1,250 ps in the unit, and after clock tree synthesis it also
-carries the clock's insertion delay, which synthesis does not see. Their RTL
-must make those outputs shallower. Management misses on hold repair at inputs
-with no minimum delay, and the pull network in detailed routing. The units
-without final figures were stopped for machine time, because one detailed
-route took one to three hours on the shared build machine.
+These runs used the constraints before commit 0de7e0e and are void. The
+current constraints take every port delay from the clock pin of one of the
+unit's own registers, and every unit is being laid out again under them, as
+[Colima-PMC layout](doc/layout.rst) describes.
 
 The `.ci/run` of commit de79cd7 took 1,935 s (32 minutes), with layout runs
 and proofs on the same 8-core machine: lint about 1 minute, test 16, elab
@@ -211,16 +205,16 @@ and proofs on the same 8-core machine: lint about 1 minute, test 16, elab
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Four units pass the layout flow: `clm_maint`, `clm_ret_xbar` (small build), and the host port's `clm_host_order` and `clm_host_decode`. QoS (-333.1 ps at `o_alloc` in clock tree synthesis) and the host port's read path (-104.7 ps at `o_slot_free` and `o_rdata`) miss after two runs, and its write path misses by 2.3 ps at `o_slot_free` already in synthesis. Management misses after two runs on hold at its inputs (1,179 hold buffers not legalized on a 130 um die, or -365.8 ps on a 170 um die). Replays of its clock tree step with the delay cells and the clock pin at the middle of an edge met hold, but no third run was made. The pull network misses after four runs, with 2,094 router violations in its best. The extent map, the memory port's tracker, write path and return path, and the host port's request stage met setup and hold after global routing, but none of them was detail-routed, for machine time, so they have neither passed nor missed. The host port's request lists (79,765 cells) have not been laid out. The memory port's blocks were laid out before commit 7f3ea14 changed the ports between the return path and the tracker. |
-| Unit port budgets missed | In `make synth-unit`, QoS (+59.9 ps), the memory port (+208.1 ps), the extent map and the host port's read path meet their budgets. The host port's write path misses by 2.3 ps at WC (`acked_r` to `o_slot_free`, 26 cells deep), timed by hand with `syn/constraint.sdc` on the netlist of the synthesis step of `make pnr-clm_host_wr`; `make synth-unit UNIT=clm_host_wr` has not been run. The whole host port has not been timed alone since its read path changed. |
+| Layout incomplete | Every unit is being laid out again under the constraints of commit 0de7e0e, which void the earlier runs, and the host port's request lists (79,765 cells) are past what one flow run holds. Details are in [Colima-PMC layout](doc/layout.rst). |
+| Unit port budget missed | The host port's write path misses by 2.3 ps at WC (`acked_r` to `o_slot_free`), timed by hand on the synthesis netlist of `make pnr-clm_host_wr`. `make synth-unit` has not been run on it, nor on the whole host port since its read path changed, and the other units meet their budgets. |
 | Thin margin in `release_load` | The large build keeps 80.3% of a host's bandwidth against the 80% target. |
-| Small build synthesized before the timing changes | The small build and the netlist of `make gates` are of commit 3cbf750, before the timing changes to QoS, the extent map, the host port and the memory port. The large build's top-level run is of commit 8cf616f, before the QoS and memory port changes. |
-| Smoke test on rewritten cells | The netlist smoke test runs on a copy in which each cell instance is written out as its function. The cell models are checked against the platform's, but the rewritten netlist is not checked for equivalence with the original. |
-| Full-size proofs | The tracker is proved by induction at 4 entries (6 in `make formal-deep`) and the ID order at 8 tags, and at full size only bounded (tracker depth 8, or 12 in `make formal-deep`, and ID order depth 7). Tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector. The 16-host port arbiter is bounded at depth 6, because induction at 8 hosts did not finish in 15 minutes. The fence proof does not show that a zero-fill pass writes every line of the extent. See [doc/formal.rst](doc/formal.rst). |
-| Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy`. `make eqy` runs it outside CI and proved all 1,303 partitions in 129 s on two jobs (commit 6d855ad, whose `clm_mgmt_apb` is unchanged since). `make mutants` does not run it, so a change to `clm_mgmt_apb` that breaks the proof fails no CI target. |
-| A block reset relies on the DRAM controllers | The controllers must be reset with the block. A controller that keeps running can still answer a transfer from before the reset. While its ID holds no line of that kind, the response is dropped and logged as a memory error. Once the ID carries a new line after initialization, the late response is taken as that line's and cannot be detected. |
-| Scoreboard limits after HOST_DOWN | The testbench cannot see the cycle in which HOST_DOWN starts. An R, B or ready between the write of CMD and the read of its response therefore passes if it follows the usual rules and no stop has been seen before it. Spurious memory reads on every line of a piece that a dropped read never reached are still taken as that piece's own, if they were issued after the read's AR and completed before the completion record was read. The memory read of a dropped line is not ordered against the answered reads of its own host to that line. |
-| CI time | Lint, test and elab took about 21 minutes together in the last `.ci/run`, over their ten-minute aim, and the whole run 32 minutes against an aim of half an hour, both on a machine shared with layout runs. The large build's testbench, built with coverage, takes most of the test time. |
+| Small build synthesized before the timing changes | The small build and the netlist of `make gates` (commit 3cbf750) precede the timing changes to QoS, the extent map, the host port and the memory port, and the large build's top-level run (commit 8cf616f) those to QoS and the memory port. |
+| Smoke test on rewritten cells | The netlist smoke test runs on a copy with every cell written out as its function, whose cell models are checked against the platform's but which is not checked for equivalence with the netlist. |
+| Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. The fence proof does not show that a zero-fill pass writes every line of the extent, see [Colima-PMC formal verification](doc/formal.rst). |
+| Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
+| A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
+| Scoreboard limits after HOST_DOWN | The testbench cannot see the cycle in which HOST_DOWN starts, so until the command's response is read it passes any R, B or ready that follows the usual rules while no stop has been seen, and takes spurious memory reads on lines that a dropped read never reached (issued after its AR) as that piece's own. A dropped line's memory read is not ordered against its host's answered reads of that line. |
+| CI time | The last `.ci/run` took 32 minutes against an aim of half an hour, and lint, test and elab 21 against their ten, on a machine shared with layout runs, most of it in the large build's testbench built with coverage. |
 
 Release 1.0 is not marked. A release passes `make pnr`, and the layout above
 is incomplete.
