@@ -40,7 +40,7 @@ Unit                   Parameters                   Floorplan                   
 ``clm_host_order``     large build                  40% utilization              ID chains of one direction (also inside the two above)
 ``clm_host_req``       large build                  40% utilization              host port input registers, channel turn and tag allocation
 ``clm_host_decode``    ``FMAP_ENTRIES`` 2048        40% utilization              host port burst, window and extent decode
-``clm_host_lists``     ``NUM_PORTS`` 8,             40% utilization              host port request lists per memory port
+``clm_host_lists``     ``NUM_PORTS`` 2,             40% utilization              host port request lists per memory port
                        ``DEV_AW`` 42
 =====================  ===========================  ===========================  ==============================================
 
@@ -201,12 +201,13 @@ before commit 0de7e0e are void and are not listed.
    ``clm_host_order``, large build, , , , , not yet laid out under the current constraints,
    ``clm_host_req``, large build, , , , , not yet laid out under the current constraints,
    ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, , , , , not yet laid out under the current constraints,
-   ``clm_host_lists``, "``NUM_PORTS`` 8, ``DEV_AW`` 42", , , , , not yet laid out under the current constraints,
+   ``clm_host_lists``, "``NUM_PORTS`` 2, ``DEV_AW`` 42", , , , , not yet laid out under the current constraints,
 
 The host port's write path misses its port budget by 2.3 ps already on its
 synthesized netlist, at ``o_slot_free`` (Colima-PMC synthesis and timing, Unit
-port budgets). The request lists, at 79,765 cells, are past what one flow run
-holds on the build machine.
+port budgets). The request lists come to 79,765 cells with eight memory ports, past what one
+flow run holds on the build machine, so they are laid out with two, each
+port's lists at full size.
 
 Limitations
 -----------
