@@ -6,12 +6,12 @@ SymbiYosys: the tracker (per-line ordering, entries and counts), the host
 port's ID chains (response order), the FIFO, the return crossbar and the
 round-robin arbiter (exclusive grants, routing and progress), the extent map
 (epoch flip and lookups at the flip), the port arbiter (tracker and quota
-limits) and the maintenance engine (the release fence and zero-fill
-completion). ``make formal`` runs every proof in ``formal/`` through
-``formal/run.sh`` and fails on any result other than a pass, including a
-time-out or an undecided induction. ``make formal-deep`` runs the longer jobs
-in ``formal/deep/`` the same way, outside CI. Each figure below names the
-target that measured it.
+limits) and the maintenance engine (the release fence, zero-fill completion
+and the lines written by a zero-fill pass). ``make formal`` runs every proof
+in ``formal/`` through ``formal/run.sh`` and fails on any result other than a
+pass, including a time-out or an undecided induction. ``make formal-deep``
+runs the longer jobs in ``formal/deep/`` the same way, outside CI. Each
+figure below names the target that measured it.
 
 Property wrappers
 -----------------
@@ -237,6 +237,71 @@ The fence properties hold for any behavior of the busy inputs. They do not
 rely on an old-epoch count staying at zero once it has reached it, which the
 rest of the design ensures (no new line takes an old epoch after the flip).
 
+Zero-fill passes
+----------------
+
+The zero-fill proof ``formal/clm_maint_fill.sby`` checks the lines written by
+each pass of the watched release. Its wrapper
+``formal/clm_maint_fill_props.sv`` instantiates the maintenance wrapper and
+takes the watched release and its lemmas from it, so the ``clm_maint``
+properties are proved again in this job. A pass is a run of cycles in which
+``o_zero_active`` is asserted. A pass run again after a failed write is a new
+pass and is checked on its own. A line is written when it is offered and
+granted on a port.
+
+The model takes the extent from the interface specification (Release,
+host-down and zero-fill). Every port in use writes the port-local lines
+``[(dx * E) >> P, ((dx + 1) * E) >> P)``, with E the extent size in lines and
+dx that of the watched release. The model computes this range on its own and
+does not use the engine's line shift. The solver picks a watched port and a
+line offset in the extent, which may change only while reset is asserted. The
+releases handed to the engine are assumed to name a dx below ``DX_LIMIT``, as
+management ensures, so the extent lies within the device.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``fill_in_pass``
+     - Zero-fill lines are offered only during a pass.
+   * - ``fill_range``
+     - While the watched release is the oldest, every line offered is on a
+       port in use and within the extent.
+   * - ``fill_once``
+     - While the watched release is the oldest, the watched line is offered
+       only if it has not been written earlier in the same pass.
+   * - ``fill_all``
+     - When a pass of the watched release ends, the watched line has been
+       written exactly once in it, provided the watched port is in use.
+   * - ``fill_ends``
+     - A pass in which no line is offered and no zero-fill write is waiting
+       for its answer ends in the next cycle.
+
+The offset is free, so ``fill_once`` and ``fill_all`` hold for every line of
+the extent, and ``fill_range`` rules out every other line. A pass therefore
+writes each of its ``E >> P`` lines per port once, never offers a line after
+all of them have been written, and ends by ``fill_ends`` once every write has
+its answer. That an offered line is granted and a granted write is answered
+is the memory port's part and is not proved here. The end of a pass is shown
+by these steps, not by one property with a bound in cycles.
+
+The lemma ``lemma_fill`` ties the walkers to the model during a pass of the
+watched release. On every port in use the next line is the first line of the
+extent plus the lines issued, the counts lie within the extent and start at
+its full size, and the count of writes of the watched line agrees with the
+walker's position. Ports not in use have no line left. The lemma also holds
+the watched release below ``DX_LIMIT``, because the assumption acts only in
+the cycle a release is accepted.
+
+The job is run at the small build (4 hosts, 2 ports) only. With the extent
+size and the number of ports in use free, a pass is 512 to 2^24 lines long on
+a port, so no pass ends within the base case. ``fill_all`` and ``fill_ends``
+at the end of a pass are covered by the induction step only. In runs by hand
+the induction closed at depth 3 and failed on ``lemma_marked`` at depth 2.
+The job runs at depth 6. The first cycle of a pass is 6 cycles after
+reset, so its base case ends before any pass starts.
+
 Results
 -------
 
@@ -333,6 +398,12 @@ covers every input sequence of that many cycles from reset and nothing beyond.
      - proved, induction depth 4
      - 190 s
      - 27 s
+   * - ``clm_maint_fill small``
+     - 4 hosts, 2 ports (the small build), any extent size, watched port
+       and line
+     - proved, induction depth 6
+     - 42 s
+     - 34 s
 
 The run shared the machine with synthesis and layout jobs (a load average of
 about 30 on 8 cores) and took 918 s of wall-clock time, over the budget of
@@ -342,6 +413,10 @@ therefore expected to take about five minutes, but that figure was not
 measured. The return crossbar's bound of 6 cycles is tight at 4 hosts and 2
 ports, because a bounded run with ``WAIT_BOUND`` 5 finds a request that waits
 6 cycles.
+
+The row for ``clm_maint_fill small`` is from a run of ``formal/run.sh``, the
+script of ``make formal``, with the jobs ``clm_maint_fill`` and ``clm_maint``
+only, one task at a time, on a machine shared with layout jobs.
 
 The jobs below were run by ``make formal-deep`` with the same wrappers and
 assumptions, two tasks at a time, on the tracker of commit de79cd7, on a
@@ -384,6 +459,14 @@ the operations, and every zero-fill write completes after a random delay, a
 few with an error so that passes are run again. It fails unless at least 50
 watched releases completed, 8 of them with zero-fill, and the watched release
 waited at its fence for at least 1,000 cycles.
+
+``clm_maint_fill_props_tb`` runs the zero-fill wrapper with the same stimulus
+for 200,000 cycles, with a reset every 10,000 cycles. After each reset it
+takes a new setting and a new watched line, which is in turn the first line
+of the extent on the watched port, the last line and a random line. It fails
+unless at least 8 passes of the watched release ended, 2 of them with the
+last line watched. At seed 1 it counted 169 passes, 58 of which were passes
+of the watched release that ended, 23 of them with the last line watched.
 
 Every property of every wrapper has its concurrent form in these testbenches,
 including the lemmas.
@@ -504,6 +587,65 @@ props testbench and in bounded runs of the small (depth 5) and large (depth 6)
 tasks. At commit ed2933f, ``formal/run.sh`` proved the small task by induction
 at depth 2 in 119 s and bounded the large task at depth 6 in 302 s.
 
+The zero-fill properties were shown to fail under the deliberate faults
+below, each applied alone to a copy of the RTL. Every copy was run four ways:
+the proof as ``make formal`` runs it, a bounded run of depth 11 with only the
+five zero-fill properties kept, and the testbench at seed 1, whole and with
+only the zero-fill properties kept (the unit's own assertions, those of the
+maintenance wrapper and ``lemma_fill`` left out). At the specified extent
+sizes no pass ends within a practical bound, so the bounded runs used a copy
+with the minimum extent lowered to 256 B (``EXT_LOG_MIN`` of 8), in which a
+pass is 2 or 4 lines long on a port. The bounded run and the reduced
+testbench both passed on a copy without a fault. In the proof the base case
+passed to its depth of 6 for every fault. An earlier run at depth 10 found
+base case counterexamples at step 8 for the line written twice (on
+``lemma_fill``) and at step 6 for the short pass and the wrong first line. A
+step is a cycle of the solver's trace from reset, and a cycle is a clock cycle
+of the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate fault
+     - Proof
+     - Bounded, zero-fill properties only
+     - Testbench
+     - Testbench, zero-fill properties only
+   * - the walker's line does not advance on a grant in a cycle with a
+       completion, so a line is written twice
+     - induction fails on ``lemma_fill``
+     - ``fill_once`` fails at step 8
+     - ``lemma_fill`` fails at cycle 50
+     - ``fill_all`` fails at cycle 12,038
+   * - the walker steps two lines on the grant with two lines left, so the
+       second-last line is skipped and the line after the extent is written
+     - induction fails on ``fill_range`` and ``lemma_fill``
+     - ``fill_range`` fails at step 7
+     - ``fill_range`` fails at cycle 610
+     - ``fill_range`` fails at cycle 610
+   * - the walker keeps offering after its last line and steps past the end
+     - induction fails on ``lemma_walker``
+     - ``fill_range`` fails at step 8
+     - the walker's ``a_valid_count`` fails at cycle 611
+     - ``fill_range`` fails at cycle 611
+   * - the engine starts each walker with one line fewer than the extent
+     - induction fails on ``lemma_fill``
+     - ``fill_all`` fails at step 9
+     - ``lemma_fill`` fails at cycle 48
+     - ``fill_all`` fails at cycle 41,664
+   * - the engine's first line is the extent's device line, not divided by
+       the number of ports in use
+     - induction fails on ``fill_range`` and ``lemma_fill``
+     - ``fill_range`` fails at step 6
+     - ``fill_range`` fails at cycle 48
+     - ``fill_range`` fails at cycle 48
+
+The fault that shortens a pass is caught in the testbench only when the last
+line is watched, so the testbench watches the first and the last line in
+turn. An earlier form of the testbench, which drew the watched line at random
+from the whole extent, passed with this fault when reduced to the zero-fill
+properties.
+
 Equivalence proofs of waived test bugs
 --------------------------------------
 
@@ -567,8 +709,12 @@ Limits
 * The port arbiter is proved by induction at 4 hosts and to depth 6 at 16
   hosts. Induction does not finish within 15 minutes at 8 hosts, nor within
   ten at 16, so 16 hosts stay bounded.
-* The maintenance proof does not show that a pass writes every line of the
-  extent's port-local range, nor when a HOST_DOWN completes. Both are
+* The lines written by a zero-fill pass are proved at 2 ports only. At 2
+  hosts and 8 ports, induction at depth 4 failed on ``lemma_fill`` in a run
+  by hand (271 s), and greater depths were not tried. That a pass ends rests on the
+  memory port granting every offered line and answering every granted
+  write, which is not proved.
+* The maintenance proof does not show when a HOST_DOWN completes. This is
   covered by ``clm_maint_tb`` only.
 * ``fair`` and ``take_bound`` count grants and takes, not cycles. The tracker
   progress bound over a line is composed as described above, not proved as
