@@ -201,17 +201,7 @@ Reports
 
 Each run writes its reports under ``<build folder>/syn/<build>/reports``.
 
-===========================  ===============================================================
-Report                       Contents
-===========================  ===============================================================
-``synth_units.txt``          cells, flops, macros and cell area per unit
-``synth_paths.txt``          the worst path of each of the 20 worst endpoints
-``synth_groups.txt``         endpoints within 1,000 ps of failing, ranked by register pair
-``synth_group_paths.txt``    one full path of each of the first 30 register pairs
-``synth_setup.txt``          the findings of ``check_setup``, empty when clean
-``synth_slack.txt``          worst slack, failing endpoints and the run's status
-===========================  ===============================================================
-
+===========================  ========================================================
 Gate-level checks
 -----------------
 
