@@ -1,3 +1,4 @@
+#!/usr/bin/env python3
 import argparse
 import re
 import sys
@@ -5,17 +6,12 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-STAGE_LOGS = (
-    "1_2_yosys",
-    "2_1_floorplan",
-    "3_3_place_gp",
-    "3_5_place_dp",
-    "4_1_cts",
-    "5_1_grt",
-    "5_2_route",
-    "6_report",
-)
-ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
+STAGES = ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "3_5_place_dp", "4_1_cts", "5_1_grt",
+          "5_2_route", "6_report")
+NUMBER = r"-?\d+(?:\.\d+)?"
+LAYOUT_LINE = re.compile(rf"(cells|macros|unrouted) (\d+)|(area) ({NUMBER})|"
+                         rf"slack (WC|BC) (setup|hold) ({NUMBER}) depth (\d+) from (\S+) to (\S+)")
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.$")
 
 
@@ -23,124 +19,98 @@ class ReportError(Exception):
     pass
 
 
-def read_layout(path):
+def read_lines(path):
     if not path.is_file():
         raise ReportError(f"{path.name} is missing")
-    fields = {}
-    slack = {}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        words = line.split()
-        if len(words) == 2 and words[0] in ("cells", "macros", "unrouted"):
-            fields[words[0]] = int(words[1])
-        elif len(words) == 2 and words[0] == "area":
-            fields["area"] = float(words[1])
-        elif (len(words) == 10 and words[0] == "slack" and words[1] in CORNERS
-              and words[2] in CHECKS and words[4] == "depth" and words[6] == "from"
-              and words[8] == "to"):
-            slack[(words[1], words[2])] = (float(words[3]), int(words[5]), words[7], words[9])
-        else:
-            raise ReportError(f"{path.name}:{number}: cannot parse '{line}'")
-    for name in ("cells", "macros", "area", "unrouted"):
-        if name not in fields:
-            raise ReportError(f"{path.name}: no {name} line")
-    for corner in CORNERS:
-        for check in CHECKS:
-            if (corner, check) not in slack:
-                raise ReportError(f"{path.name}: no {check} slack at {corner}")
-    fields["slack"] = slack
-    return fields
-
-
-def count_drc(path):
-    if not path.is_file():
-        raise ReportError(f"{path.name} is missing")
-    count = 0
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        if line.startswith("violation type:"):
-            count += 1
-        elif not line.startswith((" ", "\t", "  ")) and line.strip():
-            raise ReportError(f"{path.name}:{number}: cannot parse '{line}'")
-    return count
-
-
-def read_runtime(log_dir):
-    seconds = 0.0
-    peak_kb = 0
-    for stage in STAGE_LOGS:
-        log = log_dir / f"{stage}.log"
-        if not log.is_file():
-            raise ReportError(f"{log.name} is missing")
-        times = [ELAPSED.match(line) for line in log.read_text().splitlines()
-                 if line.startswith("Elapsed time:")]
-        if not times or None in times:
-            raise ReportError(f"{log.name}: no parsable elapsed time line")
-    for log in sorted(log_dir.glob("*.log")):
-        for line in log.read_text().splitlines():
-            if not line.startswith("Elapsed time:"):
-                continue
-            match = ELAPSED.match(line)
-            if not match:
-                raise ReportError(f"{log.name}: cannot parse '{line}'")
-            hours, minutes, secs, memory = match.groups()
-            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-            peak_kb = max(peak_kb, int(memory))
-    return seconds, peak_kb
-
-
-def last_step(log_dir):
-    steps = [stage for stage in STAGE_LOGS if (log_dir / f"{stage}.log").is_file()]
-    return steps[-1] if steps else "none"
+    return enumerate(path.read_text().splitlines(), 1)
 
 
 def report_unit(home, unit):
     base = Path("asap7") / unit / "base"
-    report = home / unit / "reports" / base / "6_layout.rpt"
-    if not report.is_file():
-        raise ReportError(f"{report.name} is missing, last step log "
-                          f"{last_step(home / unit / 'logs' / base)}")
-    layout = read_layout(report)
-    layout["drc"] = count_drc(home / unit / "reports" / base / "5_route_drc.rpt")
-    layout["seconds"], layout["peak_kb"] = read_runtime(home / unit / "logs" / base)
-    return layout
+    reports, logs = home / unit / "reports" / base, home / unit / "logs" / base
+    if not (reports / "6_layout.rpt").is_file():
+        steps = [stage for stage in STAGES if (logs / f"{stage}.log").is_file()] or ["none"]
+        raise ReportError(f"6_layout.rpt is missing, last step log {steps[-1]}")
+
+    # final figures
+    found = {}
+    for number, line in read_lines(reports / "6_layout.rpt"):
+        m = LAYOUT_LINE.fullmatch(" ".join(line.split()))
+        if not m:
+            raise ReportError(f"6_layout.rpt:{number}: cannot parse '{line}'")
+        if m[1]:
+            found[m[1]] = int(m[2])
+        elif m[3]:
+            found["area"] = float(m[4])
+        else:
+            found[(m[5], m[6])] = (float(m[7]), m[8], m[9], m[10])
+    for name in ("cells", "macros", "area", "unrouted"):
+        if name not in found:
+            raise ReportError(f"6_layout.rpt: no {name} line")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in found:
+                raise ReportError(f"6_layout.rpt: no {check} slack at {corner}")
+
+    # router violations
+    found["drc"] = 0
+    for number, line in read_lines(reports / "5_route_drc.rpt"):
+        if line.startswith("violation type:"):
+            found["drc"] += 1
+        elif line.strip() and not line.startswith((" ", "\t")):
+            raise ReportError(f"5_route_drc.rpt:{number}: cannot parse '{line}'")
+
+    # run time and peak memory over every step
+    for stage in STAGES:
+        if not any(line.startswith("Elapsed time:") for _, line in read_lines(logs / f"{stage}.log")):
+            raise ReportError(f"{stage}.log: no elapsed time line")
+    found["seconds"], found["peak_kb"] = 0.0, 0
+    for log in sorted(logs.glob("*.log")):
+        for line in log.read_text().splitlines():
+            if line.startswith("Elapsed time:"):
+                m = ELAPSED.match(line)
+                if not m:
+                    raise ReportError(f"{log.name}: cannot parse '{line}'")
+                found["seconds"] += int(m[1] or 0) * 3600 + int(m[2]) * 60 + float(m[3])
+                found["peak_kb"] = max(found["peak_kb"], int(m[4]))
+    return found
 
 
 def main():
-    parser = argparse.ArgumentParser(description="summarize the layout of every unit")
+    parser = argparse.ArgumentParser(description="one line of layout figures per unit")
     parser.add_argument("home", type=Path, help="folder holding one flow folder per unit")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    columns = ["unit", "cells", "macros", "area um2"]
-    columns += [f"{check} {corner}" for corner in CORNERS for check in CHECKS]
-    columns += ["drc", "unrouted", "time min", "peak GB", "result"]
-    print(" | ".join(columns))
-
+    pairs = [(corner, check) for corner in CORNERS for check in CHECKS]
+    print(" | ".join(["unit", "cells", "macros", "area um2"] +
+                     [f"{check} {corner}" for corner, check in pairs] +
+                     ["drc", "unrouted", "time min", "peak GB", "result"]))
     status = 0
-    paths = []
+    failing = []
     for unit in args.units:
         try:
-            layout = report_unit(args.home, unit)
+            found = report_unit(args.home, unit)
         except ReportError as error:
             print(f"{unit} | report error: {error}")
             status = 1
             continue
-        slacks = [layout["slack"][(corner, check)][0] for corner in CORNERS for check in CHECKS]
-        passed = layout["drc"] == 0 and layout["unrouted"] == 0 and min(slacks) >= 0
-        row = [unit, str(layout["cells"]), str(layout["macros"]), f"{layout['area']:.0f}"]
-        row += [f"{slack:.1f}" for slack in slacks]
-        row += [str(layout["drc"]), str(layout["unrouted"]), f"{layout['seconds'] / 60:.0f}",
-                f"{layout['peak_kb'] / 1024 / 1024:.1f}", "pass" if passed else "miss"]
-        print(" | ".join(row))
-        if not passed:
-            status = 1
-        for (corner, check), (slack, depth, start, end) in sorted(layout["slack"].items()):
+        slacks = [found[pair][0] for pair in pairs]
+        passed = found["drc"] == 0 and found["unrouted"] == 0 and min(slacks) >= 0
+        status |= not passed
+        print(" | ".join([unit, str(found["cells"]), str(found["macros"]), f"{found['area']:.0f}"] +
+                         [f"{slack:.1f}" for slack in slacks] +
+                         [str(found["drc"]), str(found["unrouted"]),
+                          f"{found['seconds'] / 60:.0f}", f"{found['peak_kb'] / 1024 / 1024:.1f}",
+                          "pass" if passed else "miss"]))
+        for corner, check in sorted(pairs):
+            slack, depth, start, end = found[(corner, check)]
             if slack < 0:
-                paths.append(f"{unit} {check} {corner} {slack:.1f} ps, depth {depth}: "
-                             f"{start} -> {end}")
-
-    if paths:
+                failing.append(f"{unit} {check} {corner} {slack:.1f} ps, depth {depth}: "
+                               f"{start} -> {end}")
+    if failing:
         print("\nfailing paths (worst per corner and check)")
-        print("\n".join(paths))
+        print("\n".join(failing))
     return status
 
 
