@@ -73,36 +73,8 @@ module clm_mgmt_exec
   localparam int MAP_CNT_W = $clog2(FMAP_ENTRIES + 1);
   localparam int OWN_CNT_W = $clog2(OWN_ENTRIES + 1);
   localparam int OWN_LOG = $clog2(OWN_ENTRIES);
-  localparam int SHIFT_W = 6;
   localparam logic [1:0] PORTS_LOG_RESET = 2'($clog2(NUM_PORTS));
   localparam logic [3:0] CHAN_GRAN_RESET = 4'(CGRAN_LOG_MIN);
-
-  typedef enum logic [4:0] {
-    E_IDLE,
-    E_CHECK,
-    E_FMAP_READ,
-    E_FMAP_WAIT,
-    E_FMAP_DATA,
-    E_FMAP_CHECK,
-    E_OWN_READ,
-    E_OWN_WAIT,
-    E_OWN_DATA,
-    E_OWN_CHECK,
-    E_COMMIT,
-    E_RELEASE,
-    E_RELEASE_PUSH,
-    E_DOWN_PUSH,
-    E_UP_CLEAR,
-    E_WIN_START,
-    E_WIN_WAIT,
-    E_LOG_DATA,
-    E_RESP,
-    E_FINISH,
-    E_FINISH_WAIT,
-    E_FINISH_DATA,
-    E_FINISH_WRITE,
-    E_FINISH_PUSH
-  } exec_state_e;
 
   exec_state_e                                 state_r;
   exec_state_e                                 state_nxt;
@@ -143,30 +115,10 @@ module clm_mgmt_exec
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [    HOST_W-1:0]                host_field;
   logic        [HOST_IDX_W-1:0]                host;
-  logic                                        host_ok;
   logic        [      LX_W-1:0]                lx_field;
-  logic                                        lx_ok;
   logic        [      DX_W-1:0]                dx_field;
-  logic                                        dx_ok;
-  logic        [   SHIFT_W-1:0]                dev_shift;
   logic        [ MAX_HOSTS-1:0]                host_bit;
-  logic                                        host_busy;
-  logic                                        held_release;
-  logic                                        arg_dx_busy;
-  logic                                        map_dx_busy;
-  logic                                        any_window;
-
-  // window fields
   logic        [     WIN_W-1:0]                win_index;
-  logic                                        win_enable;
-  logic        [    UNIT_W-1:0]                win_base;
-  logic        [    UNIT_W-1:0]                win_size;
-  logic        [           4:0]                win_ways;
-  logic        [           3:0]                win_gran;
-  logic        [           3:0]                win_pos;
-  logic                                        ways_ok;
-  logic                                        ways3;
-  logic        [           2:0]                ways_log;
   win_cfg_t                                    win_new;
 
   // window base computation
@@ -189,18 +141,6 @@ module clm_mgmt_exec
   logic                                        done_owner;
   logic                                        done_free;
 
-  // a finished operation waiting on the done port is still pending until its record is pushed
-  function automatic logic dx_pending(
-      input logic [MOP_QUEUE-1:0] valid, input logic [MOP_QUEUE-1:0][DX_W-1:0] pend_dx,
-      input logic held, input logic [DX_W-1:0] held_dx, input logic [DX_W-1:0] dx);
-    logic hit;
-    hit = held && (held_dx == dx);
-    for (int k = 0; k < MOP_QUEUE; k++) begin
-      if (valid[k] && (pend_dx[k] == dx)) hit = 1'b1;
-    end
-    return hit;
-  endfunction
-
   // field decode
   assign arg0 = cmd_r.args[0*APB_DW+:APB_DW];
   assign arg1 = cmd_r.args[1*APB_DW+:APB_DW];
@@ -209,79 +149,10 @@ module clm_mgmt_exec
 
   assign host_field = arg0[HOST_W-1:0];
   assign host = host_field[HOST_IDX_W-1:0];
-  assign host_ok = (32'(host_field) < NUM_HOSTS);
   assign host_bit = MAX_HOSTS'(1) << host_field;
   assign lx_field = arg1[LX_W-1:0];
-  assign lx_ok = (32'(lx_field) < FMAP_ENTRIES);
   assign dx_field = arg2[DX_W-1:0];
-
-  // pending operations
-  assign host_busy = i_host_pending[host] || down_pend_r[host] ||
-                     (i_done_valid && (i_done.op.host == host_field));
-  assign held_release = i_done_valid && (i_done.op.kind != MOP_HOST_DOWN);
-  assign arg_dx_busy = dx_pending(i_pend_valid, i_pend_dx, held_release, i_done.op.dx, dx_field);
-  assign map_dx_busy = dx_pending(i_pend_valid, i_pend_dx, held_release, i_done.op.dx, fmap_dx_r);
-
-  // dx limit: min(OWN_ENTRIES, 2^DEV_AW / E)
-  assign dev_shift = SHIFT_W'(DEV_AW) - SHIFT_W'(ext_log_r);
-  assign dx_ok = (32'(dx_field) < OWN_ENTRIES) && ((32'(dx_field) >> dev_shift) == '0);
-
-  always_comb begin
-    any_window = 1'b0;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      for (int w = 0; w < WINDOWS; w++) begin
-        if (win_r[h][w].enable) any_window = 1'b1;
-      end
-    end
-  end
-
-  // window decode
-  assign win_index  = arg0[8+:WIN_W];
-  assign win_enable = arg0[16];
-  assign win_base   = arg1[UNIT_W-1:0];
-  assign win_size   = arg2[UNIT_W-1:0];
-  assign win_ways   = arg3[4:0];
-  assign win_gran   = arg3[11:8];
-  assign win_pos    = arg3[19:16];
-
-  always_comb begin
-    ways_ok  = 1'b1;
-    ways3    = 1'b0;
-    ways_log = 3'd0;
-    case (win_ways)
-      5'd1:  ways_log = 3'd0;
-      5'd2:  ways_log = 3'd1;
-      5'd4:  ways_log = 3'd2;
-      5'd8:  ways_log = 3'd3;
-      5'd16: ways_log = 3'd4;
-      5'd3: begin
-        ways3    = 1'b1;
-        ways_log = 3'd0;
-      end
-      5'd6: begin
-        ways3    = 1'b1;
-        ways_log = 3'd1;
-      end
-      5'd12: begin
-        ways3    = 1'b1;
-        ways_log = 3'd2;
-      end
-      default: ways_ok = 1'b0;
-    endcase
-  end
-
-  always_comb begin
-    win_new = '0;
-    if (win_enable) begin
-      win_new.enable   = 1'b1;
-      win_new.base     = win_base;
-      win_new.size     = win_size;
-      win_new.ways3    = ways3;
-      win_new.ways_log = ways_log;
-      win_new.gran_log = win_gran;
-      win_new.pos      = win_pos;
-    end
-  end
+  assign win_index = arg0[8+:WIN_W];
 
   // done operation
   assign o_done_ready = (state_r == E_IDLE) && !i_comp_full && i_init_done;
@@ -296,201 +167,42 @@ module clm_mgmt_exec
                          i_init_done;
 
   // command checks
-  always_comb begin
-    state_nxt  = state_r;
-    status_nxt = status_r;
-    case (state_r)
-      E_IDLE: begin
-        if (done_take) begin
-          state_nxt = E_FINISH;
-        end else if (o_cmd_pop) begin
-          state_nxt = E_CHECK;
-        end
-      end
-
-      E_CHECK: begin
-        state_nxt  = E_RESP;
-        status_nxt = ST_OK;
-        case (cmd_r.opcode)
-          OP_SET_EXTENT_SIZE: begin
-            if ((arg0[4:0] < 5'(EXT_LOG_MIN)) || (arg0[4:0] > 5'(EXT_LOG_MAX))) begin
-              status_nxt = ST_BAD_ARG;
-            end else if ((not_free_r != '0) || any_window) begin
-              status_nxt = ST_NOT_EMPTY;
-            end
-          end
-          OP_SET_CHANNEL: begin
-            if (((32'd1 << arg0[1:0]) > NUM_PORTS) || (arg0[7:4] < 4'(CGRAN_LOG_MIN)) ||
-                (arg0[7:4] > 4'(CGRAN_LOG_MAX))) begin
-              status_nxt = ST_BAD_ARG;
-            end else if (not_free_r != '0) begin
-              status_nxt = ST_NOT_EMPTY;
-            end
-          end
-          OP_SET_WINDOW: begin
-            if (!host_ok || (win_enable && ((win_size == '0) ||
-                ((32'(win_base) + 32'(win_size)) > (32'd1 << UNIT_W)) || !ways_ok ||
-                (win_gran < 4'(HGRAN_LOG_MIN)) || (win_gran > 4'(HGRAN_LOG_MAX)) ||
-                (5'(win_pos) >= win_ways)))) begin
-              status_nxt = ST_BAD_ARG;
-            end else if (host_busy) begin
-              status_nxt = ST_BUSY;
-            end else if (mapped_r[host] != '0) begin
-              status_nxt = ST_NOT_EMPTY;
-            end else begin
-              state_nxt = E_WIN_START;
-            end
-          end
-          OP_ADD_EXTENT, OP_SHARE_EXTENT: begin
-            if (!host_ok || !lx_ok || !dx_ok) begin
-              status_nxt = ST_BAD_ARG;
-            end else if (host_busy || arg_dx_busy) begin
-              status_nxt = ST_BUSY;
-            end else begin
-              state_nxt = E_FMAP_READ;
-            end
-          end
-          OP_RELEASE_EXTENT: begin
-            if (!host_ok || !lx_ok) begin
-              status_nxt = ST_BAD_ARG;
-            end else if (host_busy) begin
-              status_nxt = ST_BUSY;
-            end else begin
-              state_nxt = E_FMAP_READ;
-            end
-          end
-          OP_SET_QOS: begin
-            if (!host_ok || (arg1[WEIGHT_W-1:0] == '0) || (arg3[QUOTA_W-1:0] < QUOTA_MIN) ||
-                (arg3[QUOTA_W-1:0] > QUOTA_W'(TRK_ENTRIES))) begin
-              status_nxt = ST_BAD_ARG;
-            end else if (host_busy) begin
-              status_nxt = ST_BUSY;
-            end
-          end
-          OP_SET_ZERO_SHARE: begin
-            if ((arg0[SHARE_W-1:0] == '0) || (arg0[SHARE_W-1:0] > SHARE_W'(256))) begin
-              status_nxt = ST_BAD_ARG;
-            end
-          end
-          OP_SET_LOAD_LEVELS: begin
-            if ((arg0[THRESH_W-1:0] > arg1[THRESH_W-1:0]) ||
-                (arg1[THRESH_W-1:0] > arg2[THRESH_W-1:0])) begin
-              status_nxt = ST_BAD_ARG;
-            end
-          end
-          OP_HOST_DOWN: begin
-            if (!host_ok) begin
-              status_nxt = ST_BAD_ARG;
-            end else if (stop_r[host]) begin
-              status_nxt = ST_ALREADY;
-            end else begin
-              state_nxt = E_DOWN_PUSH;
-            end
-          end
-          OP_HOST_UP: begin
-            if (!host_ok) begin
-              status_nxt = ST_BAD_ARG;
-            end else if (host_busy) begin
-              status_nxt = ST_BUSY;
-            end else if (!stop_r[host]) begin
-              status_nxt = ST_ALREADY;
-            end else begin
-              state_nxt = E_UP_CLEAR;
-            end
-          end
-          OP_READ_LOG: begin
-            if (i_log_count == '0) begin
-              status_nxt = ST_LOG_EMPTY;
-            end else begin
-              state_nxt = E_LOG_DATA;
-            end
-          end
-          default: status_nxt = ST_BAD_OPCODE;
-        endcase
-      end
-
-      // the map registers its read data, so it arrives two cycles after the read
-      E_FMAP_READ: state_nxt = E_FMAP_WAIT;
-      E_FMAP_WAIT: state_nxt = E_FMAP_DATA;
-      E_FMAP_DATA: state_nxt = E_FMAP_CHECK;
-
-      E_FMAP_CHECK: begin
-        state_nxt = E_RESP;
-        if (cmd_r.opcode == OP_RELEASE_EXTENT) begin
-          if (!fmap_valid_r) begin
-            status_nxt = ST_NOT_MAPPED;
-          end else if (map_dx_busy) begin
-            status_nxt = ST_BUSY;
-          end else begin
-            state_nxt = E_OWN_READ;
-          end
-        end else if (fmap_valid_r) begin
-          status_nxt = ST_ALREADY;
-        end else begin
-          state_nxt = E_OWN_READ;
-        end
-      end
-
-      E_OWN_READ: state_nxt = E_OWN_WAIT;
-      E_OWN_WAIT: state_nxt = E_OWN_DATA;
-      E_OWN_DATA: state_nxt = E_OWN_CHECK;
-
-      // the engine queue is checked before any write, and no one else pushes to it
-      E_OWN_CHECK: begin
-        state_nxt = E_RESP;
-        case (cmd_r.opcode)
-          OP_ADD_EXTENT: begin
-            if (own_r.state != OWN_FREE) begin
-              status_nxt = ST_NOT_FREE;
-            end else begin
-              state_nxt = E_COMMIT;
-            end
-          end
-          OP_SHARE_EXTENT: begin
-            if (own_r.state != OWN_OWNED) begin
-              status_nxt = ST_NOT_OWNED;
-            end else if ((own_r.owner == host_field) || ((own_r.sharers & host_bit) != '0)) begin
-              status_nxt = ST_ALREADY;
-            end else begin
-              state_nxt = E_COMMIT;
-            end
-          end
-          default: begin
-            if (fmap_owner_r && (own_r.sharers != '0)) begin
-              status_nxt = ST_HAS_SHARERS;
-            end else if (!i_op_ready) begin
-              status_nxt = ST_BUSY;
-            end else begin
-              state_nxt = E_RELEASE;
-            end
-          end
-        endcase
-      end
-
-      E_COMMIT:       state_nxt = E_RESP;
-      E_RELEASE:      state_nxt = i_op_ready ? E_RESP : E_RELEASE_PUSH;
-      E_RELEASE_PUSH: if (i_op_ready) state_nxt = E_RESP;
-      E_DOWN_PUSH:    if (i_op_ready) state_nxt = E_RESP;
-      E_UP_CLEAR:     state_nxt = E_RESP;
-      E_WIN_START:    state_nxt = E_WIN_WAIT;
-      E_WIN_WAIT:     if (!win_busy) state_nxt = E_RESP;
-      E_LOG_DATA:     state_nxt = E_RESP;
-      E_RESP:         state_nxt = E_IDLE;
-
-      E_FINISH: begin
-        if (done_down || done_owner) begin
-          state_nxt = E_FINISH_PUSH;
-        end else begin
-          state_nxt = E_FINISH_WAIT;
-        end
-      end
-      E_FINISH_WAIT:  state_nxt = E_FINISH_DATA;
-      E_FINISH_DATA:  state_nxt = E_FINISH_WRITE;
-      E_FINISH_WRITE: state_nxt = E_FINISH_PUSH;
-      E_FINISH_PUSH:  state_nxt = E_IDLE;
-      default:        state_nxt = E_IDLE;
-    endcase
-  end
+  clm_mgmt_check #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_PORTS   (NUM_PORTS),
+      .DEV_AW      (DEV_AW),
+      .FMAP_ENTRIES(FMAP_ENTRIES),
+      .OWN_ENTRIES (OWN_ENTRIES)
+  ) u_check (
+      .i_state       (state_r),
+      .i_status      (status_r),
+      .i_cmd         (cmd_r),
+      .i_cmd_pop     (o_cmd_pop),
+      .i_done_take   (done_take),
+      .i_done_down   (done_down),
+      .i_done_owner  (done_owner),
+      .o_state_nxt   (state_nxt),
+      .o_status_nxt  (status_nxt),
+      .o_window      (win_new),
+      .i_ext_log     (ext_log_r),
+      .i_win         (win_r),
+      .i_stop        (stop_r),
+      .i_down_pend   (down_pend_r),
+      .i_not_free    (not_free_r),
+      .i_mapped      (mapped_r),
+      .i_win_busy    (win_busy),
+      .i_fmap_valid  (fmap_valid_r),
+      .i_fmap_owner  (fmap_owner_r),
+      .i_fmap_dx     (fmap_dx_r),
+      .i_own         (own_r),
+      .i_op_ready    (i_op_ready),
+      .i_done_valid  (i_done_valid),
+      .i_done        (i_done),
+      .i_host_pending(i_host_pending),
+      .i_pend_valid  (i_pend_valid),
+      .i_pend_dx     (i_pend_dx),
+      .i_log_count   (i_log_count)
+  );
 
   // sequencer state
   always_ff @(posedge i_clk) begin

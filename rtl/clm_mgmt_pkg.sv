@@ -46,6 +46,34 @@ package clm_mgmt_pkg;
 
   localparam int LOG_ENTRY_W = $bits(log_entry_t);
 
+  // executor states
+  typedef enum logic [4:0] {
+    E_IDLE,
+    E_CHECK,
+    E_FMAP_READ,
+    E_FMAP_WAIT,
+    E_FMAP_DATA,
+    E_FMAP_CHECK,
+    E_OWN_READ,
+    E_OWN_WAIT,
+    E_OWN_DATA,
+    E_OWN_CHECK,
+    E_COMMIT,
+    E_RELEASE,
+    E_RELEASE_PUSH,
+    E_DOWN_PUSH,
+    E_UP_CLEAR,
+    E_WIN_START,
+    E_WIN_WAIT,
+    E_LOG_DATA,
+    E_RESP,
+    E_FINISH,
+    E_FINISH_WAIT,
+    E_FINISH_DATA,
+    E_FINISH_WRITE,
+    E_FINISH_PUSH
+  } exec_state_e;
+
   // one response of the executor
   typedef struct packed {
     status_e              status;

@@ -30,6 +30,7 @@ rtl/clm_maint.sv
 rtl/clm_mgmt_win.sv
 rtl/clm_mgmt_log.sv
 rtl/clm_mgmt_apb.sv
+rtl/clm_mgmt_check.sv
 rtl/clm_mgmt_exec.sv
 rtl/clm_mgmt.sv
 rtl/clm_pmc.sv

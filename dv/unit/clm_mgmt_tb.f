@@ -4,6 +4,7 @@ rtl/clm_fifo.sv
 rtl/clm_ram_1r1w.sv
 rtl/clm_mgmt_apb.sv
 rtl/clm_mgmt_win.sv
+rtl/clm_mgmt_check.sv
 rtl/clm_mgmt_exec.sv
 rtl/clm_mgmt_log.sv
 rtl/clm_mgmt.sv
