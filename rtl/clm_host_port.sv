@@ -364,11 +364,22 @@ module clm_host_port
 
   // The channel interleave is registered where it enters, so its input port starts no path
   // through the channel map. SET_CHANNEL succeeds only while no extent is owned, so no request
-  // is past its permission check when the setting changes.
+  // is past its permission check when the setting changes. The register takes the block reset
+  // and not a restart, because a host restart leaves the configuration as it is.
+  localparam chan_cfg_t CHAN_RESET = '{
+      ports_log: 2'($clog2(NUM_PORTS)),
+      gran_log: 4'(CGRAN_LOG_MIN),
+      fold: 1'b0
+  };
+
   chan_cfg_t chan_r;
 
   always_ff @(posedge i_clk) begin
-    chan_r <= i_chan;
+    if (!i_rst_n) begin
+      chan_r <= CHAN_RESET;
+    end else begin
+      chan_r <= i_chan;
+    end
   end
 
   logic               split;
@@ -585,6 +596,12 @@ module clm_host_port
   a_restart_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> i_stop)
   else $error("clm_host_port: restart while running");
+
+  a_chan_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((1 << chan_r.ports_log) <= NUM_PORTS) &&
+      (32'(chan_r.gran_log) inside {[CGRAN_LOG_MIN : CGRAN_LOG_MAX]}))
+  else $error("clm_host_port: channel interleave out of range");
 
   a_log_one_cycle :
   assert property (@(posedge i_clk) disable iff (!rst_n) o_log_valid |-> o_log_evt.host == HOST_INDEX);
