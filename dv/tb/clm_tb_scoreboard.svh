@@ -1295,25 +1295,15 @@ class clm_tb_scoreboard;
   // by then. Whatever the port did after that cycle is checked here, because it came before the
   // testbench read the record.
   function void host_down_started(int h, longint t_shown);
-    if (last_r[h] > t_shown)
+    string  what[3] = '{"R", "B", "ready high"};
+    longint last[3] = '{last_r[h], last_b[h], last_ready[h]};
+    foreach (last[i])
+    if (last[i] > t_shown)
       fail($sformatf(
-           "host %0d: R at cycle %0d, after HOST_DOWN had started (shown at cycle %0d)",
+           "host %0d: %s at cycle %0d, after HOST_DOWN had started (shown at cycle %0d)",
            h,
-           last_r[h],
-           t_shown
-           ));
-    if (last_b[h] > t_shown)
-      fail($sformatf(
-           "host %0d: B at cycle %0d, after HOST_DOWN had started (shown at cycle %0d)",
-           h,
-           last_b[h],
-           t_shown
-           ));
-    if (last_ready[h] > t_shown)
-      fail($sformatf(
-           "host %0d: ready high at cycle %0d, after HOST_DOWN had started (shown at cycle %0d)",
-           h,
-           last_ready[h],
+           what[i],
+           last[i],
            t_shown
            ));
     if (t_down_shown[h] < 0 || t_shown < t_down_shown[h]) t_down_shown[h] = t_shown;
