@@ -266,6 +266,11 @@ examples of the interface specification and needs no design.
        on across the reset into hosts with no window, and the decode errors it
        loses at a host's holding register are left to the scoreboard's log
        accounting, so LOST must only not rise after that.
+   * - ``host_down_comp_first``
+     - HOST_DOWN of an idle host whose response is settled after its
+       completion record has been read, and of a host with reads at memory
+       whose completion record is read while the response interrupt is
+       disabled. Both responses must be OK.
    * - ``churn``
      - Random traffic of every host (reads, writes, narrow and multi-line
        bursts, reused IDs, illegal requests) while the fabric manager issues
@@ -441,3 +446,7 @@ each outcome: a burst that is both illegal and outside a window may be answered
 SLVERR or DECERR, and SET_WINDOW or SET_QOS for a host with an operation
 pending may return BUSY. Zero-fill share, weights and the fairness, bandwidth
 and release targets are measured by other tests.
+
+A completion record is pushed only for an operation that started, so the model
+allows only OK for a HOST_DOWN or RELEASE_EXTENT whose completion record was
+read before its response was settled.

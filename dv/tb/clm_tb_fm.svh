@@ -199,7 +199,7 @@ class clm_tb_fm;
           $sformatf(
           "response of tag %0d names opcode 0x%0h, command was 0x%0h", tag, resp.opcode, cmd.opcode
           ));
-    model.expect_status(cmd, allowed);
+    model.expect_status(cmd, allowed, tag);
     if (cmd.opcode == OP_READ_LOG) begin
       allowed = {ST_OK, ST_LOG_EMPTY};
     end

@@ -643,12 +643,20 @@ class clm_tb_model;
     endcase
   endfunction
 
-  // statuses the block may return
-  function void expect_status(clm_tb_cmd_t cmd, ref int allowed[$]);
+  // statuses the block may return for the command of the given tag
+  function void expect_status(clm_tb_cmd_t cmd, ref int allowed[$], input int tag = -1);
     int pending = eval(cmd, 0);
     int finished = eval(cmd, 1);
     int h = int'(cmd.arg[0][3:0]);
     allowed.delete();
+
+    // A completion record is pushed only for an operation that started, so once the record of
+    // this command has been read its response can only be OK. The model has applied the
+    // completion by then, and would otherwise see the host down or the release finished.
+    if (proposal_op != null && tag >= 0 && proposal_op.tag == tag && proposal_op.t_done >= 0) begin
+      allowed.push_back(ST_OK);
+      return;
+    end
     allowed.push_back(pending);
     if (finished != pending) allowed.push_back(finished);
     // the general busy rule names every command that names a host, the command table does not

@@ -1617,6 +1617,84 @@ class clm_tb_test_host_down_live extends clm_tb_ops_base;
   endtask
 endclass
 
+// completion records of HOST_DOWN read before the response is settled, and before it is read
+class clm_tb_test_host_down_comp_first extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // pushes HOST_DOWN and returns its tag and operation without settling the response
+  task automatic push_down(int h, output int tag, output clm_tb_op op, output clm_tb_cmd_t down,
+                           output longint t_lo);
+    bit slverr;
+    down.opcode = OP_HOST_DOWN;
+    down.arg = '{32'(h), 0, 0, 0};
+    t_lo = env.now;
+    sb.host_going_down[h] = 1;
+    model.propose(down, t_lo, fm.tag_next);
+    op = model.proposal_op;
+    fm.push(down, tag, slverr);
+    check(!slverr, "HOST_DOWN refused with PSLVERR");
+    check(op != null, $sformatf("the model does not take HOST_DOWN of host %0d as starting", h));
+  endtask
+
+  task automatic body();
+    int idle = host_five();
+    int busy = (env.num_hosts > 8) ? 8 : 2;
+    int tag;
+    longint t_lo;
+    clm_tb_cmd_t down;
+    clm_tb_resp_t resp;
+    clm_tb_op op;
+    clm_tb_req reads[$];
+    bit [31:0] value;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(10, 30, 100);
+    window(idle, 0, 'h100, 1);
+    window(busy, 0, 'h200, 1);
+    env.map(idle, 0, 14, 1);
+    env.map(busy, 0, 15, 1);
+    write_read(idle, env.addr_of(idle, 0, 64'h80), 1);
+
+    // idle host: the service reads the response and then the record, and the response is
+    // settled after the record
+    env.host[idle].drop_link();
+    push_down(idle, tag, op, down, t_lo);
+    wait_op(op, 5000, "HOST_DOWN of an idle host");
+    fm.wait_resp(tag, resp);
+    fm.settle(down, tag, t_lo, resp, ST_OK);
+    fm.host_down(idle, ST_ALREADY);
+
+    // Host with reads held at memory and responses disabled, so the record is read first. The
+    // response is read once the interrupt is enabled again.
+    foreach (env.dram[p]) env.dram[p].configure(200, 200, 100);
+    for (int i = 0; i < 6; i++)
+      reads.push_back(env.host[busy].read(i, env.addr_of(busy, 0, 64'h40 * i)));
+    wait_sent(busy);
+    env.cycles(20);
+    env.host[busy].drop_link();
+    fm.enable_interrupts(1 << INT_COMP);
+    push_down(busy, tag, op, down, t_lo);
+    wait_op(op, 5000, "HOST_DOWN of a host with reads at memory");
+    fm.read_ok(REG_STATUS, value);
+    check(value[11:8] == 1, $sformatf(
+          "STATUS 0x%0h: the response of HOST_DOWN is not waiting", value));
+    fm.enable_interrupts((1 << INT_RESP) | (1 << INT_COMP));
+    fm.wait_resp(tag, resp);
+    fm.settle(down, tag, t_lo, resp, ST_OK);
+    fm.host_down(busy, ST_ALREADY);
+    foreach (env.dram[p]) env.dram[p].configure(10, 30, 100);
+
+    // both back up
+    fm.host_up(idle);
+    fm.host_up(busy);
+    env.host[idle].restart();
+    env.host[busy].restart();
+    write_read(idle, env.addr_of(idle, 0, 64'h80), 2);
+    write_read(busy, env.addr_of(busy, 0, 64'h80), 2);
+  endtask
+endclass
+
 function automatic clm_tb_test clm_tb_create_ops_test(string name, clm_tb_env env);
   case (name)
     "host_down_live": begin
@@ -1697,6 +1775,10 @@ function automatic clm_tb_test clm_tb_create_ops_test(string name, clm_tb_env en
     end
     "churn": begin
       clm_tb_test_churn t = new(env);
+      return t;
+    end
+    "host_down_comp_first": begin
+      clm_tb_test_host_down_comp_first t = new(env);
       return t;
     end
     default: return null;
