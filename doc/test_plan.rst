@@ -266,6 +266,44 @@ examples of the interface specification and needs no design.
        on across the reset into hosts with no window, and the decode errors it
        loses at a host's holding register are left to the scoreboard's log
        accounting, so LOST must only not rise after that.
+   * - ``qos_quota``
+     - One memory port holds every read at memory while the hosts queue more:
+       one host at quota 7 in single lines and at quota 10 in four-line
+       pieces, then two hosts at quotas 5 and 59, which fill every tracker
+       entry. Each host must hold exactly the lines its quota covers in whole
+       pieces. The held lines are then let through one at a time, and the
+       host that owned each one must get exactly the pieces that now fit its
+       quota, the first AR within six cycles of the R and the lines of a piece
+       in consecutive cycles, while no other host gets any.
+   * - ``qos_quota_change``
+     - As ``qos_quota`` with one host at quota 20, raised to 48 and then
+       lowered to 8 with 48 lines in flight. No piece may be admitted until
+       fewer than 8 lines remain.
+   * - ``qos_cap``
+     - One host at caps 16, 75 (half writes), 1, 128 and 75 in four-line
+       reads. The requests taken in the first 64 cycles after an idle spell
+       that fills the bucket, and the lines taken and delivered over 4,096 or
+       8,192 cycles, must lie within the bounds of the token bucket rule.
+   * - ``qos_weights``
+     - Two hosts at weights 1:3, then three at 1:2:5, keep 64 single-line
+       reads outstanding on one port with memory at a fixed 30-cycle latency.
+       Each host's share of the lines delivered over 10,000 cycles must lie
+       within 5% of its weighted share, and the port must carry at least 0.95
+       lines a cycle.
+   * - ``qos_back_to_back``
+     - One host, then two hosts together at weights 1 and 2, then two hosts
+       in alternate cycles issue a single-line read every cycle to one port.
+       Every read takes exactly one memory read, the port's ARs span no more
+       cycles than the hosts' handshakes, the hosts at weights 1 and 2 stay
+       within two rounds of each other, and the alternating hosts alternate
+       at memory. Writes of one host to two lines, back to back with reads
+       between, leave each line with its last write.
+   * - ``qos_zero_share``
+     - An idle host at weight 1 releases 64 KiB extents on one port (P = 0)
+       while two hosts at weight 255 keep the port busy, at zero-fill shares
+       32, 256 and 51 over the whole pass and 1 over 12,800 cycles. The
+       zero-fill writes must take the programmed share of the port's cycles,
+       plus at most the turns of the releasing host, within 5%.
    * - ``host_down_comp_first``
      - HOST_DOWN of an idle host whose response is settled after its
        completion record has been read, and of a host with reads at memory
@@ -444,9 +482,16 @@ is not ordered against the answered reads of its own host to that line.
 Where the interface specification leaves the outcome open, the model allows
 each outcome: a burst that is both illegal and outside a window may be answered
 SLVERR or DECERR, and SET_WINDOW or SET_QOS for a host with an operation
-pending may return BUSY. Zero-fill share, weights and the fairness, bandwidth
-and release targets are measured by other tests.
+pending may return BUSY. The fairness, bandwidth and release targets are
+measured by their own tests.
 
-A completion record is pushed only for an operation that started, so the model
-allows only OK for a HOST_DOWN or RELEASE_EXTENT whose completion record was
-read before its response was settled.
+The interface specification gives no tolerance for a weighted share other than
+the 5% of the fairness target, and none for the zero-fill share, so
+``qos_weights`` and ``qos_zero_share`` apply those 5%. It gives no cycle in which
+a completed line's quota entry returns. The quota tests allow six cycles from
+the R at memory to the next AR, which are the four cycles of an unloaded read's
+return to the host port, a cycle for the arbiter to see the freed entry and the
+cycle from the grant to AR valid. A completion record is pushed only for an
+operation that started, so the model allows only OK for a HOST_DOWN or
+RELEASE_EXTENT whose completion record was read before its response was
+settled.

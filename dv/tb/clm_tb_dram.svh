@@ -45,6 +45,9 @@ class clm_tb_dram;
   bit in_order = 0;
   bit hold_r = 0;
   bit hold_b = 0;
+  int r_release = 0;
+  clm_tb_mem_event r_choice;
+  bit keep_reads = 0;
   longint stall_from = -1;
   longint stall_until = -1;
   bit poison_line[addr_t];
@@ -79,6 +82,9 @@ class clm_tb_dram;
 
   // per-line access order, most recent last
   clm_tb_mem_event history[addr_t][$];
+
+  // every read while keep_reads is set
+  clm_tb_mem_event reads_log[$];
 
   // statistics
   longint data_cycles;
@@ -248,6 +254,7 @@ class clm_tb_dram;
       ev = sb.mem_read(port, line, contents(line), poison, err, ar_valid_since, !rst_n);
       if (sb.verbose) $display("%0d port %0d AR id %0d line 0x%0h", now, port, vif.arid, line);
       remember(ev);
+      if (keep_reads) reads_log.push_back(ev);
       rd.push_back(ev);
       rd_ready.push_back(now + latency());
       rd_id.push_back(vif.arid);
@@ -384,7 +391,12 @@ class clm_tb_dram;
     vif.awready = !stop && rng.chance(aw_ready_pct) && (!w_first || w_pend.size() > 0);
     vif.wready  = !stop && rng.chance(w_ready_pct);
 
-    if (r_sel < 0 && !r_stray && !stop && !hold_r) r_sel = pick(rd_ready, now);
+    // r_release lets that many R through while hold_r is set, r_choice first when it is ready
+    if (r_sel < 0 && !r_stray && !stop && (!hold_r || r_release > 0)) begin
+      r_sel = pick(rd_ready, now);
+      foreach (rd[i]) if (rd[i] == r_choice && rd_ready[i] <= now) r_sel = i;
+      if (hold_r && r_sel >= 0) r_release--;
+    end
     if (r_sel < 0 && !r_stray && !stop && stray_r.size() > 0) r_stray = 1;
     vif.rvalid = (r_sel >= 0) || r_stray;
     if (r_sel >= 0) begin

@@ -1781,6 +1781,6 @@ function automatic clm_tb_test clm_tb_create_ops_test(string name, clm_tb_env en
       clm_tb_test_host_down_comp_first t = new(env);
       return t;
     end
-    default: return null;
+    default: return clm_tb_create_qos_test(name, env);
   endcase
 endfunction

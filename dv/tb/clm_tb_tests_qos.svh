@@ -1,0 +1,723 @@
+// Cycles from the R of a line at memory to AR valid of the line that its freed quota admits. The
+// line reaches the host port by cycle 4, the arbiter sees the entry a cycle later and grants in
+// that cycle, and AR valid follows one cycle after the grant.
+localparam int QUOTA_RETURN = 6;
+
+// tolerance of a weighted share, from the fairness target
+localparam real SHARE_TOLERANCE = 0.05;
+
+// token bucket depth in 1/256 line
+localparam int BUCKET_DEPTH = 32 * 256;
+
+class clm_tb_qos_base extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  function void in_band(string what, real value, real low, real high);
+    $display("%s: %s %0.4f, expected %0.4f to %0.4f", env.test_name, what, value, low, high);
+    check(value >= low && value <= high, $sformatf(
+          "%s %0.4f, expected %0.4f to %0.4f", what, value, low, high));
+  endfunction
+
+  // hosts spread over the build
+  function int pick_host(int in_large, int in_small);
+    return env.large_build ? in_large : in_small;
+  endfunction
+
+  function int host_of(clm_tb_mem_event ev);
+    int dx = int'(ev.dev_line >> (model.ext_log - 6));
+    foreach (env.targets[i]) if (env.targets[i].dx == dx) return env.targets[i].host;
+    return -1;
+  endfunction
+
+  // lines of host h at the port at cycle t, from the address handshake through the R
+  function int held_at(int port, int h, longint t);
+    int count = 0;
+    foreach (env.dram[port].reads_log[i]) begin
+      clm_tb_mem_event ev = env.dram[port].reads_log[i];
+      if (host_of(ev) == h && ev.t_addr <= t && (ev.t_done < 0 || ev.t_done >= t)) count++;
+    end
+    return count;
+  endfunction
+
+  function int peak_at(int port, int h, longint first, longint last);
+    int peak = 0;
+    for (longint t = first; t <= last; t++) begin
+      int held = held_at(port, h, t);
+      if (held > peak) peak = held;
+    end
+    return peak;
+  endfunction
+
+  // reads of host h whose AR came after cycle t, with the first and last AR valid
+  function int reads_after(int port, int h, longint t, output longint first, output longint last);
+    int count = 0;
+    first = -1;
+    last  = -1;
+    foreach (env.dram[port].reads_log[i]) begin
+      clm_tb_mem_event ev = env.dram[port].reads_log[i];
+      if (host_of(ev) != h || ev.t_addr <= t) continue;
+      count++;
+      if (first < 0 || ev.t_valid < first) first = ev.t_valid;
+      if (ev.t_valid > last) last = ev.t_valid;
+    end
+    return count;
+  endfunction
+
+  function int reads_done(int port);
+    int count = 0;
+    foreach (env.dram[port].reads_log[i]) count += (env.dram[port].reads_log[i].t_done >= 0);
+    return count;
+  endfunction
+
+  function clm_tb_mem_event last_done(int port);
+    clm_tb_mem_event found = null;
+    foreach (env.dram[port].reads_log[i]) begin
+      clm_tb_mem_event ev = env.dram[port].reads_log[i];
+      if (ev.t_done >= 0 && (found == null || ev.t_done > found.t_done)) found = ev;
+    end
+    return found;
+  endfunction
+
+  // reads of one host to distinct lines of one port, all queued at once
+  function void queue_reads(int h, int port, int count, int lines, ref clm_tb_req reads[$]);
+    addr_t pool[$];
+    offsets_on(h, 0, port, lines, pool);
+    offsets_on(h, 1, port, lines, pool);
+    if (pool.size() < count)
+      sb.fail($sformatf("host %0d has %0d places on port %0d", h, pool.size(), port));
+    for (int i = 0; i < count; i++)
+    reads.push_back(env.host[h].read(i % 16, pool[i], lines - 1, 6, BURST_INCR));
+  endfunction
+
+  // every read answered, with memory's R let through
+  task automatic drain(int port);
+    env.dram[port].hold_r = 0;
+    env.wait_idle(20000);
+    env.dram[port].hold_r = 1;
+    env.dram[port].reads_log.delete();
+  endtask
+endclass
+
+// tracker quotas at their boundary with the port's reads held at memory
+class clm_tb_test_qos_quota extends clm_tb_qos_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // the hosts hold exactly what their quotas cover in whole pieces
+  task automatic fill_check(int port, int hosts[$], int quota[$], int pieces[$], int lines);
+    env.cycles(200);
+    foreach (hosts[i]) begin
+      int fit = quota[i] / lines;
+      int expected = ((pieces[i] < fit) ? pieces[i] : fit) * lines;
+      int held = held_at(port, hosts[i], env.now);
+      int peak = peak_at(port, hosts[i], 0, env.now);
+      $display("%s: host %0d with quota %0d and %0d pieces of %0d lines holds %0d lines, peak %0d",
+               env.test_name, hosts[i], quota[i], pieces[i], lines, held, peak);
+      check(held == expected && peak == expected, $sformatf(
+            "host %0d with quota %0d holds %0d lines at port %0d (peak %0d), expected %0d",
+            hosts[i],
+            quota[i],
+            held,
+            port,
+            peak,
+            expected
+            ));
+    end
+  endtask
+
+  // One held line is let through at a time, taken from each host in turn. The host that owned it
+  // must get exactly the pieces that now fit its quota, the first within QUOTA_RETURN cycles and
+  // its lines in consecutive cycles, and every other host nothing.
+  task automatic walk(int port, int hosts[$], int quota[$], int pieces[$], int lines, int steps);
+    clm_tb_dram dram = env.dram[port];
+    int delays[$];
+    for (int s = 0; s < steps; s++) begin
+      int done_before = reads_done(port);
+      int done_now;
+      longint t_end = env.now + 500;
+      clm_tb_mem_event freed;
+      longint t_r;
+      int owner;
+      dram.r_choice = null;
+      for (int k = 0; k < hosts.size() && dram.r_choice == null; k++) begin
+        int h = hosts[(s+k)%hosts.size()];
+        foreach (dram.rd[i])
+        if (dram.r_choice == null && host_of(dram.rd[i]) == h) dram.r_choice = dram.rd[i];
+      end
+      dram.r_release = 1;
+      do begin
+        if (env.now > t_end) sb.fail($sformatf("port %0d did not return a held read", port));
+        @(posedge env.apb.clk);
+        done_now = reads_done(port);
+      end while (done_now == done_before);
+      freed = last_done(port);
+      t_r   = freed.t_done;
+      owner = host_of(freed);
+      env.cycles(QUOTA_RETURN + lines + 16);
+      foreach (hosts[i]) begin
+        longint first, last, unused_first, unused_last;
+        int fresh = reads_after(port, hosts[i], t_r, first, last);
+        int expected = 0;
+        int held = held_at(port, hosts[i], t_r);
+        if (hosts[i] == owner) begin
+          int all = reads_after(port, hosts[i], -1, unused_first, unused_last);
+          int queued = pieces[i] - (all - fresh) / lines;
+          int room = quota[i] - (held - 1);
+          int fit = (room > 0) ? room / lines : 0;
+          expected = ((queued < fit) ? queued : fit) * lines;
+        end
+        check(fresh == expected, $sformatf(
+              "host %0d (quota %0d, %0d lines held at cycle %0d): %0d lines admitted after the R of host %0d, expected %0d",
+              hosts[i],
+              quota[i],
+              held,
+              t_r,
+              fresh,
+              owner,
+              expected
+              ));
+        if (expected > 0) begin
+          delays.push_back(int'(first - t_r));
+          check(first - t_r <= QUOTA_RETURN, $sformatf(
+                "host %0d: AR valid %0d cycles after the R that freed its quota, at most %0d expected",
+                hosts[i],
+                first - t_r,
+                QUOTA_RETURN
+                ));
+          if (expected == lines)
+            check(last - first == lines - 1, $sformatf(
+                  "host %0d: the %0d lines of a piece reached memory over %0d cycles",
+                  hosts[i],
+                  lines,
+                  last - first + 1
+                  ));
+        end
+      end
+    end
+    dram.r_choice = null;
+    begin
+      string text = "";
+      foreach (delays[i]) text = {text, $sformatf(" %0d", delays[i])};
+      $display("%s: %0d steps of %0d-line pieces, cycles from R to the next AR:%s", env.test_name,
+               steps, lines, text);
+    end
+  endtask
+
+  task automatic body();
+    int port = 0;
+    int a = pick_host(2, 0);
+    int b = pick_host(13, 3);
+    clm_tb_req reads[$];
+    env.watchdog = 400000;
+    env.start();
+
+    // 4 KiB granules keep a four-line read on one port
+    fm.set_channel(clm_tb_log2(longint'(env.num_ports)), 12, 0);
+    window(a, 0, 'h100, 1);
+    window(b, 0, 'h200, 1);
+    env.map(a, 0, 20, 1);
+    env.map(a, 1, 21, 1);
+    env.map(b, 0, 22, 1);
+    env.map(b, 1, 23, 1);
+    foreach (env.dram[p]) env.dram[p].configure(10, 10, 100);
+    env.dram[port].keep_reads = 1;
+    env.dram[port].hold_r = 1;
+
+    // single lines at quota 7
+    fm.set_qos(a, 1, 0, 7);
+    queue_reads(a, port, 24, 1, reads);
+    fill_check(port, '{a}, '{7}, '{24}, 1);
+    walk(port, '{a}, '{7}, '{24}, 1, 12);
+    drain(port);
+
+    // four-line pieces at quota 10, where a third piece needs two lines freed
+    fm.set_qos(a, 1, 0, 10);
+    queue_reads(a, port, 8, 4, reads);
+    fill_check(port, '{a}, '{10}, '{8}, 4);
+    walk(port, '{a}, '{10}, '{8}, 4, 14);
+    drain(port);
+
+    // two hosts at quotas 5 and 59 fill every tracker entry of the port
+    fm.set_qos(a, 1, 0, 5);
+    fm.set_qos(b, 1, 0, 59);
+    queue_reads(a, port, 16, 1, reads);
+    queue_reads(b, port, 62, 1, reads);
+    fill_check(port, '{a, b}, '{5, 59}, '{16, 62}, 1);
+    walk(port, '{a, b}, '{5, 59}, '{16, 62}, 1, 24);
+    drain(port);
+    fm.set_qos(a, 1, 0, 64);
+    fm.set_qos(b, 1, 0, 64);
+    env.dram[port].hold_r = 0;
+    env.dram[port].keep_reads = 0;
+    foreach (reads[i]) check(reads[i].outcome == OUT_MEMORY, {reads[i].describe(), " not served"});
+  endtask
+endclass
+
+// SET_QOS raising and then lowering a quota below the lines in flight
+class clm_tb_test_qos_quota_change extends clm_tb_test_qos_quota;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int port = 0;
+    int a = pick_host(9, 2);
+    clm_tb_req reads[$];
+    longint first, last;
+    int fresh;
+    env.watchdog = 400000;
+    env.start();
+    window(a, 0, 'h100, 1);
+    env.map(a, 0, 30, 1);
+    env.map(a, 1, 31, 1);
+    foreach (env.dram[p]) env.dram[p].configure(10, 10, 100);
+    env.dram[port].keep_reads = 1;
+    env.dram[port].hold_r = 1;
+    fm.set_qos(a, 1, 0, 20);
+    queue_reads(a, port, 60, 1, reads);
+    fill_check(port, '{a}, '{20}, '{60}, 1);
+
+    // raised: the queued pieces fill the new quota and no more
+    fm.set_qos(a, 1, 0, 48);
+    env.cycles(2 + 28 + QUOTA_RETURN + 40);
+    fill_check(port, '{a}, '{48}, '{60}, 1);
+
+    // Lowered to 8 with 48 lines in flight. The lines run on, and no piece is admitted until
+    // fewer than 8 remain.
+    fm.set_qos(a, 1, 0, 8);
+    env.cycles(4);
+    fresh = reads_after(port, a, -1, first, last);
+    check(fresh == 48, $sformatf("%0d lines admitted before the quota was lowered", fresh));
+    walk(port, '{a}, '{8}, '{60}, 1, 46);
+    check(held_at(port, a, env.now) == 8, $sformatf(
+          "host %0d holds %0d lines at quota 8 after the walk", a, held_at(port, a, env.now)));
+    drain(port);
+    fm.set_qos(a, 1, 0, 64);
+    env.dram[port].hold_r = 0;
+    env.dram[port].keep_reads = 0;
+    foreach (reads[i]) check(reads[i].outcome == OUT_MEMORY, {reads[i].describe(), " not served"});
+  endtask
+endclass
+
+// token bucket caps: a burst from a full bucket and the rate over a window
+class clm_tb_test_qos_cap extends clm_tb_qos_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Lines taken over a window follow the bucket, B_end = B_start + cap * cycles - 256 * lines.
+  // A request is taken while the bucket is not negative and charged a cycle later, so the bucket
+  // stays above two requests below zero, and with a backlog it is taken down again within a cycle
+  // of reaching zero. Up to two requests wait in the input register without a charge.
+  task automatic rate(int h, int cap, int lines, int write_pct, int burst, int span);
+    clm_tb_ops_load load;
+    longint base, start, taken, delivered, held_start, held_stop, held_most;
+    real   request = 256.0 * real'(lines);
+    real   slack = 5.0 * real'(lines) + real'(cap) / 256.0;
+    string name = $sformatf("cap %0d/256, %0d-line requests, %0d%% writes", cap, lines, write_pct);
+    fm.set_qos(h, 1, cap, 64);
+    env.wait_host(h);
+
+    // full bucket after an idle spell, then a backlog
+    if (burst > 0) env.cycles(((32 + 2 * lines + 1) * 256 + cap - 1) / cap + 16);
+    load = add_load(h);
+    load.lines = lines;
+    load.write_pct = write_pct;
+    offsets_on(h, 0, -1, lines, load.pool);
+    offsets_on(h, 1, -1, lines, load.pool);
+    base = env.host[h].accepted;
+    start_loads();
+    while (env.host[h].accepted == base) @(posedge env.apb.clk);
+    if (burst > 0) begin
+      real most = real'($floor((real'(BUCKET_DEPTH) + real'(cap * (burst + 2))) / request)) + 4.0;
+      real least = real'($ceil(
+          (real'(BUCKET_DEPTH) + real'(cap * (burst - 2)) - request - real'(cap)) / request
+      ));
+      env.cycles(burst - 1);
+      in_band($sformatf("%s, requests taken in the first %0d cycles from a full bucket", name, burst
+              ), real'(env.host[h].accepted - base), least, most);
+    end
+
+    // a window in the steady state
+    env.cycles(400);
+    start = env.host[h].accepted;
+    delivered = sb.lines_read[h] + sb.lines_written[h];
+    held_start = sb.outstanding[h];
+    env.cycles(span);
+    taken = (env.host[h].accepted - start) * lines;
+    delivered = sb.lines_read[h] + sb.lines_written[h] - delivered;
+    held_stop = sb.outstanding[h];
+    stop_loads();
+    in_band($sformatf("%s, lines taken in %0d cycles", name, span), real'(taken),
+            real'(cap) * real'(span) / 256.0 - slack, real'(cap) * real'(span) / 256.0 + slack);
+    held_most = held_start > held_stop ? held_start : held_stop;
+    in_band($sformatf("%s, lines delivered in %0d cycles", name, span), real'(delivered),
+            real'(cap) * real'(span) / 256.0 - slack - real'(held_most * lines),
+            real'(cap) * real'(span) / 256.0 + slack + real'(held_most * lines));
+    env.wait_host(h);
+  endtask
+
+  task automatic body();
+    int h = pick_host(11, 1);
+    env.watchdog = 400000;
+    env.start();
+    window(h, 0, 'h100, 1);
+    env.map(h, 0, 40, 1);
+    env.map(h, 1, 41, 1);
+    foreach (env.dram[p]) env.dram[p].configure(10, 10, 100);
+    rate(h, 16, 1, 0, 64, 4096);
+    rate(h, 75, 1, 50, 64, 4096);
+    rate(h, 1, 1, 0, 0, 8192);
+    rate(h, 128, 1, 0, 64, 4096);
+    rate(h, 75, 4, 0, 0, 4096);
+    fm.set_qos(h, 1, 0, 64);
+  endtask
+endclass
+
+// delivered shares of backlogged hosts on one port against their weights
+class clm_tb_test_qos_weights extends clm_tb_qos_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic shares(int hosts[$], int weights[$], int span);
+    int port = 0;
+    int sum = 0;
+    string ratio = "";
+    longint start[MAX_HOSTS], stop[MAX_HOSTS];
+    longint total = 0;
+    foreach (hosts[i]) begin
+      clm_tb_ops_load load = add_load(hosts[i]);
+      ratio = {ratio, (i > 0) ? ":" : "", $sformatf("%0d", weights[i])};
+      fm.set_qos(hosts[i], weights[i], 0, 64);
+      offsets_on(hosts[i], 0, port, 1, load.pool);
+      offsets_on(hosts[i], 1, port, 1, load.pool);
+      sum += weights[i];
+    end
+    start_loads();
+    env.cycles(2000);
+    snapshot(start);
+    env.cycles(span);
+    snapshot(stop);
+    stop_loads();
+    foreach (hosts[i]) total += stop[hosts[i]] - start[hosts[i]];
+    foreach (hosts[i]) begin
+      real share = real'(weights[i]) / real'(sum);
+      real got = real'(stop[hosts[i]] - start[hosts[i]]) / real'(total);
+      in_band($sformatf("weights %s, share of host %0d at weight %0d", ratio, hosts[i], weights[i]),
+              got, share * (1.0 - SHARE_TOLERANCE), share * (1.0 + SHARE_TOLERANCE));
+    end
+
+    // A port admits a line a cycle while lines wait, entries are free and memory keeps up. The
+    // lines delivered in a window can exceed those admitted in it by the 64 tracker entries.
+    in_band($sformatf("weights %s, lines a cycle at port %0d", ratio, port),
+            real'(total) / real'(span), 0.95, 1.0 + real'(TRACKERS) / real'(span));
+    foreach (hosts[i]) fm.set_qos(hosts[i], 1, 0, 64);
+    env.wait_idle();
+  endtask
+
+  task automatic body();
+    int a = pick_host(3, 0);
+    int b = pick_host(9, 2);
+    int c = pick_host(14, 3);
+    env.watchdog = 400000;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(30, 30, 100);
+    window(a, 0, 'h100, 1);
+    window(b, 0, 'h200, 1);
+    window(c, 0, 'h300, 1);
+    env.map(a, 0, 50, 1);
+    env.map(a, 1, 51, 1);
+    env.map(b, 0, 52, 1);
+    env.map(b, 1, 53, 1);
+    env.map(c, 0, 54, 1);
+    env.map(c, 1, 55, 1);
+    shares('{a, c}, '{1, 3}, 10000);
+    shares('{a, b, c}, '{1, 2, 5}, 10000);
+  endtask
+endclass
+
+// grants to a host whose next piece arrives in the cycle after its grant
+class clm_tb_test_qos_back_to_back extends clm_tb_qos_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // the port's reads in order of AR valid, with no cycle lost between the first and the last
+  function void stream_check(string what, int port, int expected, longint host_span,
+                             ref int owners[$]);
+    clm_tb_mem_event log[$] = env.dram[port].reads_log;
+    longint first = -1, last = -1;
+    log.sort(ev) with (ev.t_valid);
+    owners.delete();
+    foreach (log[i]) begin
+      owners.push_back(host_of(log[i]));
+      if (first < 0) first = log[i].t_valid;
+      last = log[i].t_valid;
+    end
+    $display("%s: %s, %0d reads at port %0d from cycle %0d to %0d, host handshakes over %0d cycles",
+             env.test_name, what, log.size(), port, first, last, host_span + 1);
+    check(log.size() == expected, $sformatf(
+          "%s: %0d reads at port %0d, expected %0d", what, log.size(), port, expected));
+    check(last - first <= host_span, $sformatf(
+          "%s: the port's ARs took %0d cycles, the hosts' handshakes %0d",
+          what,
+          last - first + 1,
+          host_span + 1
+          ));
+  endfunction
+
+  function longint handshake_span(clm_tb_req reads[$]);
+    longint first = -1, last = -1;
+    foreach (reads[i]) begin
+      if (first < 0 || reads[i].t_acc < first) first = reads[i].t_acc;
+      if (reads[i].t_acc > last) last = reads[i].t_acc;
+    end
+    return last - first;
+  endfunction
+
+  function void served(clm_tb_req reads[$]);
+    foreach (reads[i])
+    check(reads[i].outcome == OUT_MEMORY && reads[i].mem_events.size() == reads[i].nlines,
+          $sformatf("%s: %0d memory reads", reads[i].describe(), reads[i].mem_events.size()));
+  endfunction
+
+  // Deficit round-robin gives each backlogged host 4 * weight lines a round. While both hosts
+  // still have reads waiting, the rounds they have had differ by at most one, with one more
+  // allowed for the deficits carried in from earlier traffic.
+  function void rounds_check(int owners[$], int hosts[$], int weights[$], int counts[$]);
+    int granted[2] = '{0, 0};
+    int worst = 0;
+    int bound = 8 * weights[0] * weights[1];
+    foreach (owners[i]) begin
+      int drift;
+      foreach (hosts[k]) if (owners[i] == hosts[k]) granted[k]++;
+      if (granted[0] == counts[0] || granted[1] == counts[1]) break;
+      drift = weights[1] * granted[0] - weights[0] * granted[1];
+      if (drift < 0) drift = -drift;
+      if (drift > worst) worst = drift;
+    end
+    $display("%s: weights %0d and %0d, largest drift %0d of weight-scaled lines, at most %0d",
+             env.test_name, weights[0], weights[1], worst, bound);
+    check(worst <= bound, $sformatf(
+          "hosts %0d and %0d at weights %0d and %0d drift %0d weight-scaled lines apart, at most %0d",
+          hosts[0],
+          hosts[1],
+          weights[0],
+          weights[1],
+          worst,
+          bound
+          ));
+  endfunction
+
+  task automatic body();
+    int port = 0;
+    int a = pick_host(6, 1);
+    int b = pick_host(7, 2);
+    int owners[$];
+    clm_tb_req reads[$], mine[$], other[$], writes[$];
+    addr_t line_x, line_y;
+    line_t last_x, last_y;
+    env.watchdog = 400000;
+    env.start();
+    window(a, 0, 'h100, 1);
+    window(b, 0, 'h200, 1);
+    env.map(a, 0, 60, 1);
+    env.map(a, 1, 61, 1);
+    env.map(b, 0, 62, 1);
+    env.map(b, 1, 63, 1);
+    foreach (env.dram[p]) env.dram[p].configure(10, 10, 100);
+    env.dram[port].keep_reads = 1;
+
+    // one host, a read every cycle
+    queue_reads(a, port, 48, 1, reads);
+    env.wait_idle();
+    served(reads);
+    stream_check("one host", port, 48, handshake_span(reads), owners);
+    env.dram[port].reads_log.delete();
+
+    // writes to two lines back to back, with reads of one of them between
+    line_x = addr_on_port(a, 0, port, 3);
+    line_y = addr_on_port(a, 0, port, 5);
+    for (int i = 0; i < 16; i++) begin
+      writes.push_back(env.host[a].write(1, (i % 2) ? line_y : line_x));
+      if (i % 2 == 0) void'(env.host[a].read(2, line_x));
+    end
+    env.wait_idle();
+    foreach (writes[i]) check(writes[i].bresp == RESP_OKAY, {writes[i].describe(), " not OKAY"});
+    last_x = writes[14].line_data[0];
+    last_y = writes[15].line_data[0];
+    begin
+      addr_t dev_x = device(a, 0, line_x - env.addr_of(a, 0, 0));
+      addr_t dev_y = device(a, 0, line_y - env.addr_of(a, 0, 0));
+      check(env.dram[port].contents(model.chan_local(dev_x) >> 6) == last_x,
+            "line x does not hold the last write of the host");
+      check(env.dram[port].contents(model.chan_local(dev_y) >> 6) == last_y,
+            "line y does not hold the last write of the host");
+    end
+    env.dram[port].reads_log.delete();
+
+    // two hosts at weights 1 and 2, a read every cycle from each
+    fm.set_qos(b, 2, 0, 64);
+    mine.delete();
+    other.delete();
+    queue_reads(a, port, 48, 1, mine);
+    queue_reads(b, port, 48, 1, other);
+    env.wait_idle();
+    served(mine);
+    served(other);
+    reads = {mine, other};
+    stream_check("two hosts together", port, 96, 95, owners);
+    rounds_check(owners, '{a, b}, '{1, 2}, '{48, 48});
+    fm.set_qos(b, 1, 0, 64);
+    env.dram[port].reads_log.delete();
+
+    // two hosts in turn, each every other cycle
+    begin
+      addr_t pool_a[$], pool_b[$];
+      mine.delete();
+      other.delete();
+      offsets_on(a, 1, port, 1, pool_a);
+      offsets_on(b, 1, port, 1, pool_b);
+      for (int i = 0; i < 64; i++) begin
+        int h = (i % 2) ? b : a;
+        clm_tb_req req = env.host[h].make(
+            0, i % 8, (i % 2) ? pool_b[i/2] : pool_a[i/2], 0, 6, BURST_INCR
+        );
+        present_read(h, req);
+        if (i % 2) other.push_back(req);
+        else mine.push_back(req);
+        @(posedge env.apb.clk);
+      end
+      env.wait_idle();
+      served(mine);
+      served(other);
+      reads = {mine, other};
+      stream_check("two hosts in turn", port, 64, handshake_span(reads), owners);
+      foreach (owners[i])
+      check(owners[i] == ((i % 2) ? b : a), $sformatf(
+            "read %0d at port %0d came from host %0d, the hosts alternate", i, port, owners[i]));
+    end
+    env.dram[port].keep_reads = 0;
+  endtask
+endclass
+
+// zero-fill of an owner release against backlogged hosts on the same port
+class clm_tb_test_qos_zero_share extends clm_tb_qos_base;
+  int releasing;
+  int loaded[$];
+
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Share of the cycles that the engine may take: its own, and at most the turns of the idle
+  // releasing host at weight 1 against the loaded hosts at 255.
+  function void share_band(int share, output real low, output real high);
+    real own = real'(share) / 256.0;
+    real turns = 4.0 / (4.0 + 4.0 * 255.0 * real'(loaded.size()));
+    low  = own * (1.0 - SHARE_TOLERANCE);
+    high = (own + (1.0 - own) * turns) * (1.0 + SHARE_TOLERANCE);
+  endfunction
+
+  task automatic fill(int share, int lx);
+    clm_tb_op op;
+    real low, high;
+    longint hosts_before, hosts_after;
+    fm.set_zero_share(share);
+    env.map(releasing, lx, 90 + lx, 1);
+    env.cycles(1000);
+    hosts_before = sb.mem_reads;
+    start_release(releasing, lx, ST_OK, op);
+    wait_op(op, 40000, $sformatf("release at zero-fill share %0d", share));
+    hosts_after = sb.mem_reads;
+    env.forget(releasing, lx);
+    share_band(share, low, high);
+    in_band($sformatf(
+            "zero-fill share %0d/256, lines a cycle from the first to the last write", share),
+            real'(op.lines) / real'(op.t_zero_written - op.t_zero_first + 1), low, high);
+    $display("%s: %0d host reads at the port from the command to the completion, %0d cycles",
+             env.test_name, hosts_after - hosts_before, op.t_done - op.t_cmd);
+  endtask
+
+  task automatic body();
+    int port = 0;
+    real low, high;
+    longint   written;
+    clm_tb_op op;
+    releasing = pick_host(5, 1);
+    loaded = env.large_build ? '{4, 12} : '{0, 2};
+    env.watchdog = 400000;
+    env.start();
+
+    // every line on one port
+    fm.set_channel(0, 8, 0);
+    foreach (env.dram[p]) env.dram[p].configure(30, 30, 100);
+    window(releasing, 0, 'h100, 1);
+    fm.set_qos(releasing, 1, 0, 64);
+    foreach (loaded[i]) begin
+      clm_tb_ops_load load = add_load(loaded[i]);
+      window(loaded[i], 0, 'h200 + 'h10 * i, 1);
+      env.map(loaded[i], 0, 70 + 2 * i, 1);
+      env.map(loaded[i], 1, 71 + 2 * i, 1);
+      fm.set_qos(loaded[i], 255, 0, 64);
+      offsets_on(loaded[i], 0, port, 1, load.pool);
+      offsets_on(loaded[i], 1, port, 1, load.pool);
+    end
+    start_loads();
+    fill(32, 0);
+    fill(256, 1);
+
+    // share 1 over a window, then the rest of the pass at 256
+    fm.set_zero_share(1);
+    env.map(releasing, 3, 93, 1);
+    env.cycles(1000);
+    start_release(releasing, 3, ST_OK, op);
+    while (op.t_zero_first < 0) @(posedge env.apb.clk);
+    written = op.zero_writes;
+    env.cycles(12800);
+    share_band(1, low, high);
+    in_band("zero-fill share 1/256, lines a cycle over 12800 cycles",
+            real'(op.zero_writes - written) / 12800.0, low, high);
+    fm.set_zero_share(256);
+    wait_op(op, 40000, "release finished at zero-fill share 256");
+    env.forget(releasing, 3);
+    fill(51, 2);
+    stop_loads();
+    fm.set_zero_share(32);
+    foreach (loaded[i]) fm.set_qos(loaded[i], 1, 0, 64);
+  endtask
+endclass
+
+function automatic clm_tb_test clm_tb_create_qos_test(string name, clm_tb_env env);
+  case (name)
+    "qos_quota": begin
+      clm_tb_test_qos_quota t = new(env);
+      return t;
+    end
+    "qos_quota_change": begin
+      clm_tb_test_qos_quota_change t = new(env);
+      return t;
+    end
+    "qos_cap": begin
+      clm_tb_test_qos_cap t = new(env);
+      return t;
+    end
+    "qos_weights": begin
+      clm_tb_test_qos_weights t = new(env);
+      return t;
+    end
+    "qos_back_to_back": begin
+      clm_tb_test_qos_back_to_back t = new(env);
+      return t;
+    end
+    "qos_zero_share": begin
+      clm_tb_test_qos_zero_share t = new(env);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction

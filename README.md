@@ -207,6 +207,7 @@ and proofs on the same 8-core machine: lint about 1 minute, test 16, elab
 |---|---|
 | Layout incomplete | Every unit is being laid out again under the constraints of commit 0de7e0e, which void the earlier runs, and the host port's request lists (79,765 cells) are past what one flow run holds. Details are in [Colima-PMC layout](doc/layout.rst). |
 | Unit port budget missed | The host port's write path misses by 2.3 ps at WC (`acked_r` to `o_slot_free`), timed by hand on the synthesis netlist of `make pnr-clm_host_wr`. `make synth-unit` has not been run on it, nor on the whole host port since its read path changed, and the other units meet their budgets. |
+| Zero-fill share below its setting | The `qos_zero_share` row (known) measures zero-fill writes at 0.169 of a port's cycles at share 51/256 (0.199) in both builds, which is 1/6 and outside the test's 5%. |
 | Thin margin in `release_load` | The large build keeps 80.3% of a host's bandwidth against the 80% target. |
 | Small build synthesized before the timing changes | The small build and the netlist of `make gates` (commit 3cbf750) precede the timing changes to QoS, the extent map, the host port and the memory port, and the large build's top-level run (commit 8cf616f) those to QoS and the memory port. |
 | Smoke test on rewritten cells | The netlist smoke test runs on a copy with every cell written out as its function, whose cell models are checked against the platform's but which is not checked for equivalence with the netlist. |
