@@ -44,11 +44,7 @@ module clm_port_arb_props
   logic      [NUM_HOSTS-1:0][LINE_COUNTS-1:0][ROOM_W-1:0] quota_limit;
 
   always_comb begin
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      for (int l = 0; l < LINE_COUNTS; l++) begin
-        quota_limit[h][l] = ROOM_W'(i_qos[h].quota) - ROOM_W'(l);
-      end
-    end
+    for (int h = 0; h < NUM_HOSTS; h++) quota_limit[h] = quota_limits(i_qos[h].quota);
   end
 
   clm_port_arb #(
@@ -265,24 +261,23 @@ module clm_port_arb_props
                    (32'(occ_r[open_host_r]) + 32'(remaining) <= 32'(i_qos[open_host_r].quota)))) &&
       (32'(in_use) <= TRK_ENTRIES);
 
-  // for a cycle after a reset the arbiter's copy of the limits holds the reset quota, and the
-  // tracker is empty
-  logic [NUM_HOSTS-1:0][LINE_COUNTS-1:0][ROOM_W-1:0] reset_limit;
-  logic                                              run_r;
-  logic                                              lemma_limits;
-
-  always_comb begin
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      for (int l = 0; l < LINE_COUNTS; l++) begin
-        reset_limit[h][l] = ROOM_W'(QOS_RESET.quota) - ROOM_W'(l);
-      end
-    end
-  end
+  // the arbiter's quota fit at the model's occupancy is the quota compare, and for a cycle after
+  // a reset the tracker is empty
+  logic run_r;
+  logic lemma_fit;
 
   always_ff @(posedge i_clk) run_r <= i_rst_n;
 
-  assign lemma_limits = run_r ? (u_dut.quota_limit_r == quota_limit) :
-      ((u_dut.quota_limit_r == reset_limit) && (occ_r == '0) && (maint_r == '0) && !open_r);
+  always_comb begin
+    lemma_fit = run_r || ((occ_r == '0) && (maint_r == '0) && !open_r);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int l = 1; l <= MAX_LINES; l++) begin
+        if (u_dut.fit_r[h][occ_r[h][1:0]][l] != (32'(occ_r[h]) + l <= 32'(i_qos[h].quota))) begin
+          lemma_fit = 1'b0;
+        end
+      end
+    end
+  end
 
 `ifdef FORMAL
   logic first_cycle_r = 1'b1;
@@ -324,8 +319,8 @@ module clm_port_arb_props
   // induction lemmas
   f_lemma_piece :
   assert property (@(posedge i_clk) !i_rst_n || lemma_piece);
-  f_lemma_limits :
-  assert property (@(posedge i_clk) !i_rst_n || lemma_limits);
+  f_lemma_fit :
+  assert property (@(posedge i_clk) !i_rst_n || lemma_fit);
 `else
   m_quota_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_qos));
@@ -353,8 +348,8 @@ module clm_port_arb_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_grant |-> zero_ok);
   a_lemma_piece :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_piece);
-  a_lemma_limits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_limits);
+  a_lemma_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_fit);
 `endif
 
 endmodule

@@ -131,14 +131,18 @@ package clm_pkg;
 
   localparam qos_cfg_t QOS_RESET = '{weight: WEIGHT_RESET, cap: '0, quota: QUOTA_RESET};
 
-  // quota limit table, each quota less every line count
+  // quota limit table, entry i holding the quota less i - 1 lines, so that one cycle's
+  // occupancy can be judged for a head of one to five lines after up to two frees
   localparam int LINE_COUNTS = 2 ** LINES_W;
   localparam int ROOM_W = QUOTA_W + 2;
+  localparam int LIMIT_OFFSET = 1;
 
   typedef logic [LINE_COUNTS-1:0][ROOM_W-1:0] quota_limit_t;
 
   function automatic quota_limit_t quota_limits(input logic [QUOTA_W-1:0] quota);
-    for (int l = 0; l < LINE_COUNTS; l++) quota_limits[l] = ROOM_W'(quota) - ROOM_W'(l);
+    for (int i = 0; i < LINE_COUNTS; i++) begin
+      quota_limits[i] = ROOM_W'(quota) + ROOM_W'(LIMIT_OFFSET) - ROOM_W'(i);
+    end
   endfunction
 
   typedef struct packed {

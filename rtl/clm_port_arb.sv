@@ -6,7 +6,7 @@ module clm_port_arb
     input logic i_clk,
     input logic i_rst_n,
 
-    // configuration, and each quota less every line count a cycle ahead of i_qos
+    // configuration, and the quota limit table a cycle ahead of i_qos
     input qos_cfg_t [NUM_HOSTS-1:0]                              i_qos,
     input logic     [NUM_HOSTS-1:0][LINE_COUNTS-1:0][ROOM_W-1:0] i_quota_limit,
     input logic     [  SHARE_W-1:0]                              i_zero_share,
@@ -54,6 +54,34 @@ module clm_port_arb
 
   localparam deficit_t DEFICIT_FLOOR = -deficit_t'(MAX_LINES - 1);
   localparam deficit_t QUANTUM_RESET = deficit_t'({WEIGHT_RESET, 2'b00});
+
+  // quota fit table, indexed by the low bits of the occupancy and the head's line count
+  localparam int PHASE_W = 2;
+  localparam int PHASES = 2 ** PHASE_W;
+  localparam int FREES_MAX = 2;
+
+  typedef logic [PHASES-1:0][LINE_COUNTS-1:0] fit_table_t;
+
+  // Entry [v][l] is set when l lines fit the quota in the next cycle, given that the next
+  // occupancy ends in v. The occupancy rises only by this cycle's own line and falls by at most
+  // two frees, so its low bits tell how many were freed. A larger fall is taken as two, which
+  // errs towards no fit.
+  function automatic fit_table_t fit_table(input logic [TRK_CNT_W-1:0] occ, input logic own,
+                                           input quota_limit_t limit);
+    logic [LINE_COUNTS-1:0] room;
+    logic [    PHASE_W-1:0] freed;
+    for (int i = 0; i < LINE_COUNTS; i++) room[i] = (room_t'(occ) <= room_t'(limit[i]));
+    fit_table = '0;
+    for (int v = 0; v < PHASES; v++) begin
+      freed = occ[PHASE_W-1:0] + PHASE_W'(own) - PHASE_W'(v);
+      if (freed > PHASE_W'(FREES_MAX)) freed = PHASE_W'(FREES_MAX);
+      for (int l = 1; l <= MAX_LINES; l++) begin
+        fit_table[v][l] = room[l+int'(own)-int'(freed)+LIMIT_OFFSET];
+      end
+    end
+  endfunction
+
+  localparam fit_table_t FIT_RESET = fit_table('0, 1'b0, quota_limits(QOS_RESET.quota));
 
   // deficit state
   deficit_t                      deficit_r           [NUM_HOSTS];
@@ -155,27 +183,48 @@ module clm_port_arb
   logic     [     NUM_HOSTS-1:0] start_onehot;
   logic     [        HOST_W-1:0] start_idx;
   piece_t                        start_piece;
+  logic     [     NUM_HOSTS-1:0] piece_onehot;
+  logic                          offer_open;
+  piece_t   [     NUM_HOSTS-1:0] offer;
+  logic     [     NUM_HOSTS-1:0] offer_maint;
+  logic                          start_maint;
+  logic     [        HOST_W-1:0] offer_idx;
   logic     [     NUM_HOSTS-1:0] cur_onehot;
 
-  // lowest requester at or above the round-robin position, else the lowest requester
+  // lowest requester at or above the round-robin position, else the lowest requester. Each
+  // host is checked against the hosts ahead of it, which follow from the mask alone, so the
+  // request passes one and-or level instead of two searches and a choice.
   function automatic logic [NUM_HOSTS-1:0] rr_pick(input logic [NUM_HOSTS-1:0] request,
                                                    input logic [NUM_HOSTS-1:0] mask);
-    logic [NUM_HOSTS-1:0] masked;
-    masked = request & mask;
-    if (masked != '0) return masked & (~masked + 1'b1);
-    return request & (~request + 1'b1);
+    logic [NUM_HOSTS-1:0] ahead;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int j = 0; j < NUM_HOSTS; j++) begin
+        ahead[j] = (mask[j] && !mask[h]) || ((mask[j] == mask[h]) && (j < h));
+      end
+      rr_pick[h] = request[h] && ((request & ahead) == '0);
+    end
   endfunction
 
   assign free_any = (i_trk_free != '0);
 
-  // own copy of the quota limits, loaded with the settings
-  logic [NUM_HOSTS-1:0][LINE_COUNTS-1:0][ROOM_W-1:0] quota_limit_r;
+  // quota fit prepared a cycle ahead from this cycle's occupancy and own lines, so that only a
+  // table lookup by the head's line count is left for the grant
+  fit_table_t [NUM_HOSTS-1:0] fit_r;
+  fit_table_t [NUM_HOSTS-1:0] fit_nxt;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_fit
+    fit_table_t fit_idle;
+    fit_table_t fit_own;
+    assign fit_idle   = fit_table(i_trk_occ[h], 1'b0, i_quota_limit[h]);
+    assign fit_own    = fit_table(i_trk_occ[h], 1'b1, i_quota_limit[h]);
+    assign fit_nxt[h] = o_adm_valid[h] ? fit_own : fit_idle;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int h = 0; h < NUM_HOSTS; h++) quota_limit_r[h] <= quota_limits(QOS_RESET.quota);
+      for (int h = 0; h < NUM_HOSTS; h++) fit_r[h] <= FIT_RESET;
     end else begin
-      quota_limit_r <= i_quota_limit;
+      fit_r <= fit_nxt;
     end
   end
 
@@ -196,12 +245,8 @@ module clm_port_arb
 
   // head eligibility
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_head
-    logic [LINE_COUNTS-1:0] fit_by_lines;
-    for (genvar l = 0; l < LINE_COUNTS; l++) begin : g_lines
-      assign fit_by_lines[l] = (room_t'(i_trk_occ[h]) <= room_t'(quota_limit_r[h][l]));
-    end
     assign head_live[h]   = i_head_valid[h] && !i_stop[h];
-    assign quota_fit[h]   = fit_by_lines[i_head[h].lines];
+    assign quota_fit[h]   = fit_r[h][i_trk_occ[h][PHASE_W-1:0]][i_head[h].lines];
     assign free_fit[h]    = (TRK_CNT_W'(i_head[h].lines) <= i_trk_free);
     assign old_epoch[h]   = i_fence_pending[h] && (i_head[h].epoch != i_epoch[h]);
     assign boosted[h]     = head_live[h] && quota_fit[h] && old_epoch[h];
@@ -279,10 +324,34 @@ module clm_port_arb
 
   assign start_idx       = start_boost ? HOST_W'(boost_idx) : pick_idx;
 
+  // The data select follows the boost grant whenever a boosted head waits, else the pick. It
+  // equals start_onehot whenever a piece starts, and needs no fit check. A zero-fill turn offers
+  // the zero line in place of the host's head, and the offers are cleared while a piece or the
+  // share bucket holds the port, so the output needs no late choice after the select.
+  assign piece_onehot    = boost_valid ? boost_grant : pick;
+  assign offer_open      = !busy_r && !maint_first;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      offer[h]       = '0;
+      offer_maint[h] = offer_open && !boost_valid && zero_turn[h];
+      if (offer_maint[h]) begin
+        offer[h].write     = 1'b1;
+        offer[h].line_addr = i_zero_line;
+      end else if (offer_open) begin
+        offer[h] = i_head[h];
+      end
+    end
+  end
+
   always_comb begin
     start_piece = '0;
+    start_maint = 1'b0;
+    offer_idx   = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      start_piece = start_piece | (start_onehot[h] ? i_head[h] : '0);
+      start_piece = start_piece | (piece_onehot[h] ? offer[h] : '0);
+      start_maint = start_maint | (piece_onehot[h] && offer_maint[h]);
+      offer_idx   = offer_idx | ((piece_onehot[h] && offer_open) ? HOST_W'(h) : '0);
     end
   end
 
@@ -408,30 +477,42 @@ module clm_port_arb
     end
   end
 
+  // the piece in progress, the share bucket's zero line and the select are merged by or
+  line_req_t held_line;
+  line_req_t bucket_line;
+  line_req_t offer_line;
+
+  always_comb begin
+    held_line   = '0;
+    bucket_line = '0;
+    if (busy_r) begin
+      held_line.write     = cur_write_r;
+      held_line.host      = cur_host_r;
+      held_line.epoch     = cur_epoch_r;
+      held_line.tag       = cur_tag_r;
+      held_line.slot      = cur_slot_r + SLOT_W'(cur_offset_r);
+      held_line.line_addr = cur_line_r + LINE_AW'(cur_offset_r);
+    end
+    if (maint_first) begin
+      bucket_line.maint     = 1'b1;
+      bucket_line.write     = 1'b1;
+      bucket_line.host      = i_zero_host;
+      bucket_line.line_addr = i_zero_line;
+    end
+    offer_line           = '0;
+    offer_line.maint     = start_maint;
+    offer_line.write     = start_piece.write;
+    offer_line.host      = offer_idx;
+    offer_line.epoch     = start_piece.epoch;
+    offer_line.tag       = start_piece.tag;
+    offer_line.slot      = start_piece.slot;
+    offer_line.line_addr = start_piece.line_addr;
+  end
+
   always_comb begin
     o_alloc_valid = busy_r || grant_maint || start_host;
-    o_alloc       = '0;
+    o_alloc       = held_line | bucket_line | offer_line;
     o_alloc.level = i_level;
-    if (busy_r) begin
-      o_alloc.write     = cur_write_r;
-      o_alloc.host      = cur_host_r;
-      o_alloc.epoch     = cur_epoch_r;
-      o_alloc.tag       = cur_tag_r;
-      o_alloc.slot      = cur_slot_r + SLOT_W'(cur_offset_r);
-      o_alloc.line_addr = cur_line_r + LINE_AW'(cur_offset_r);
-    end else if (grant_maint) begin
-      o_alloc.maint     = 1'b1;
-      o_alloc.write     = 1'b1;
-      o_alloc.host      = i_zero_host;
-      o_alloc.line_addr = i_zero_line;
-    end else begin
-      o_alloc.write     = start_piece.write;
-      o_alloc.host      = start_idx;
-      o_alloc.epoch     = start_piece.epoch;
-      o_alloc.tag       = start_piece.tag;
-      o_alloc.slot      = start_piece.slot;
-      o_alloc.line_addr = start_piece.line_addr;
-    end
   end
 
   always_comb begin
@@ -539,6 +620,45 @@ module clm_port_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (positive_r & ~refilled_r) == '0);
   a_share_bucket_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) share_bucket_r <= SHARE_LINE);
+
+  // quota fit table against the direct compare, exact after at most two frees and never looser
+  logic [NUM_HOSTS-1:0][TRK_CNT_W-1:0] occ_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_expect_r <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        occ_expect_r[h] <= i_trk_occ[h] + TRK_CNT_W'(o_adm_valid[h]);
+      end
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_fit_checks
+    logic [PHASE_W-1:0] phase;
+    logic               few_frees;
+
+    assign phase     = i_trk_occ[h][PHASE_W-1:0];
+    assign few_frees = ((occ_expect_r[h] - i_trk_occ[h]) <= TRK_CNT_W'(FREES_MAX));
+
+    a_occupancy_rise :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trk_occ[h] <= occ_expect_r[h])
+    else $error("clm_port_arb: occupancy rose without an admitted line");
+
+    for (genvar l = 1; l <= MAX_LINES; l++) begin : g_lines
+      logic direct;
+
+      assign direct = ((room_t'(i_trk_occ[h]) + room_t'(l)) <= room_t'(i_qos[h].quota));
+
+      a_fit_safe :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_r[h][phase][l] |-> direct)
+      else $error("clm_port_arb: quota fit looser than the quota");
+      a_fit_exact :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       few_frees |-> (fit_r[h][phase][l] == direct))
+      else $error("clm_port_arb: quota fit differs from the quota compare");
+    end
+  end
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit_checks
     a_deficit_floor :
