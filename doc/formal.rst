@@ -305,7 +305,9 @@ reset, so its base case ends before any pass starts.
 Results
 -------
 
-Times are from one ``make formal`` run with four jobs in parallel. Wall is
+Times are from one ``make formal`` run with four jobs in parallel, except
+those of ``clm_port_arb``, which come from runs of that proof alone after
+commit 9ab7fb0, on the same machine while other runs loaded it. Wall is
 wall-clock seconds, and CPU is the process time that SymbiYosys reports for
 the task's tools. Induction depth is the k of k-induction. A bounded result
 covers every input sequence of that many cycles from reset and nothing beyond.
@@ -381,13 +383,13 @@ covers every input sequence of that many cycles from reset and nothing beyond.
    * - ``clm_port_arb small``
      - 4 hosts
      - proved, induction depth 2
-     - 243 s
-     - 34 s
+     - 252 s
+     - 39 s
    * - ``clm_port_arb large``
      - 16 hosts
      - bounded, depth 6
-     - 334 s
-     - 57 s
+     - 519 s
+     - 246 s
    * - ``clm_maint small``
      - 4 hosts, 2 ports (the small build), any extent size
      - proved, induction depth 10
@@ -579,13 +581,15 @@ with a push (``lemma_queue``), a walker that starts one line short
 (``lemma_walker``) and a queued operation stored with a changed bit
 (``lemma_marked``).
 
-The induction of ``clm_port_arb small`` needs ``lemma_limits``, which ties
-each port arbiter's own copy of the quota limits to the limits computed from
-the registered settings, and to the reset limits in the cycle after a reset.
-With one limit entry off by one in a copy of the tree, the lemma failed in the
-props testbench and in bounded runs of the small (depth 5) and large (depth 6)
-tasks. At commit ed2933f, ``formal/run.sh`` proved the small task by induction
-at depth 2 in 119 s and bounded the large task at depth 6 in 302 s.
+Each port arbiter prepares its quota fit a cycle ahead, as a table indexed by
+the two low bits of the next occupancy and the head's line count (``fit_r``).
+The induction of ``clm_port_arb small`` needs ``lemma_fit``, which ties the
+entry at the tracker model's occupancy to the quota compare for every line
+count, and asks for an empty tracker in the cycle after a reset. In a copy of
+the tree whose table ignored the host's own line, the lemma failed in the
+props testbench and in a bounded run of the small task (step 3 of 5). With the
+lemma, ``formal/run.sh`` proved the small task by induction at depth 2 and
+bounded the large task at depth 6 (Results).
 
 The zero-fill properties were shown to fail under the deliberate faults
 below, each applied alone to a copy of the RTL. Every copy was run four ways:

@@ -161,8 +161,7 @@ OpenROAD with ``syn/constraint.sdc`` on the netlists of the synthesis step of
 ====================  ======  ====================================================  =======
 Unit                  Slack   Worst path                                            Commit
 ====================  ======  ====================================================  =======
-``clm_qos``           59.9    ``g_port[0].u_port_arb/quota_limit_r`` to             49962f1
-                              ``o_alloc``
+``clm_qos``           198.7   ``g_port[5].u_port_arb/mask_r`` to ``o_adm_valid``    9ab7fb0
 ``clm_mem_port``      208.1   ``i_alloc`` to ``u_tracker/issued_r``                 7f3ea14
 ``clm_extent_map``    903.2   not recorded                                          d7f50c2
 ``clm_host_port``     -114.1  ``i_ret`` to ``u_rd/u_order/next_r``                  e17a26a
@@ -175,8 +174,14 @@ The RTL keeps these paths short in the following ways.
 
 * QoS registers its settings on entry, keeps the deficit signs in registers
   and searches its three candidate sets side by side. Each port arbiter
-  registers its own copy of the quota limits, because a single copy loads the
-  compares of all eight arbiters (70 loads). QoS has 132,067 cells.
+  prepares its quota fit a cycle ahead (``fit_r``), a table per host of whether
+  a head of one to five lines fits the quota in the next cycle, for each value
+  of the next occupancy's two low bits, built from this cycle's occupancy and
+  the host's own admitted line. A port's tracker frees at most two entries a
+  cycle, so the grant only looks the entry up. ``make synth-unit UNIT=clm_qos``
+  gives +198.7 ps at WC (``mask_r`` to ``o_adm_valid``, 21 cells) with 154,878
+  cells, and ``make synth-unit UNIT=clm_port_arb`` +244.6 ps with 16,627
+  cells (commit 9ab7fb0).
 * In the memory port the return grant only selects between tracker counts
   prepared from the heads of the return lists, so a read's tracker entry can
   still be freed in its grant cycle. Freeing it a cycle later holds every

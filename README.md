@@ -116,7 +116,13 @@ builds. Later commits change documents and the layout configuration, and
 compute the quota limit table in one package function (commit 6ab24f8), after
 which `make lint`, `make elab`, the port arbiter's unit tests, its proof and
 test-bug rows, and `smoke`, `quota_min`, `fairness_64` and `release_capped`
-were run again and passed.
+were run again and passed. The port arbiters then prepare their quota fit a
+cycle ahead (commit 9ab7fb0). After that change `make lint`, `make elab`, the
+port arbiter's unit tests and both tasks of its proof passed, its eight
+test-bug rows were killed, and `smoke`, `latency`, `random`, `release_capped`, `quota_min`, `mem_util`,
+`mem_util_mixed`, `fairness_64`, `fairness_256`, `release_load` (both builds)
+and `release_load_one_port` (small build) passed, with the figures in the
+table below unchanged.
 
 | Target | Requirement | Large build | Small build | Test |
 |---|---|---|---|---|
@@ -159,8 +165,8 @@ endpoint. The small build (`make synth-small`, RTL of commit 3cbf750) has
 layout's port delays and 763.7 ps between registers. The large build (`make
 synth-large`, commit 8cf616f) has 3,806,676 cells, 378,418 flops and 426
 macros, with 276.4 ps of slack and 501.9 ps between registers. Against the per-unit port budgets of the layout,
-QoS now keeps 59.9 ps and the memory port 208.1 ps (`make synth-unit`,
-commits 49962f1 and 7f3ea14), and the host port's write path misses by
+QoS now keeps 198.7 ps and the memory port 208.1 ps (`make synth-unit`,
+commits 9ab7fb0 and 7f3ea14), and the host port's write path misses by
 2.3 ps. Details are in [doc/synthesis.rst](doc/synthesis.rst).
 
 `make gates` passes on the small build's netlist of commit 3cbf750: the netlist
