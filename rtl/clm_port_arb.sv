@@ -436,10 +436,12 @@ module clm_port_arb
   end
 
   // share bucket, charged before the refill
+  // The bucket keeps what is left over a line after a grant and saturates at its width, so a
+  // share that does not divide 256 still gives share/256 of the cycles and not one grant in
+  // every ceil(256/share).
   assign share_sum = (SHARE_BUCKET_W + 1)'(share_bucket_r) + (SHARE_BUCKET_W + 1)'(i_zero_share)
       - (maint_first ? (SHARE_BUCKET_W + 1)'(SHARE_LINE) : '0);
-  assign share_bucket_nxt = (share_sum >= (SHARE_BUCKET_W + 1)'(SHARE_LINE)) ? SHARE_LINE
-      : share_sum[SHARE_BUCKET_W-1:0];
+  assign share_bucket_nxt = share_sum[SHARE_BUCKET_W] ? '1 : share_sum[SHARE_BUCKET_W-1:0];
 
   // piece progress
   assign cur_final = (cur_offset_r == cur_last_r);
@@ -618,8 +620,6 @@ module clm_port_arb
                    && (start_piece.lines <= LINES_W'(MAX_LINES)));
   a_positive_refilled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (positive_r & ~refilled_r) == '0);
-  a_share_bucket_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) share_bucket_r <= SHARE_LINE);
 
   // quota fit table against the direct compare, exact after at most two frees and never looser
   logic [NUM_HOSTS-1:0][TRK_CNT_W-1:0] occ_expect_r;

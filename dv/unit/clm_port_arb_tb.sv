@@ -719,6 +719,21 @@ module clm_port_arb_tb;
     end
     check_shares("hosts beside maintenance", 0, '1, weights, 0.02);
 
+    // a share that does not divide 256
+    default_settings();
+    zero_share = SHARE_W'(51);
+    start_scenario();
+    maint_mode[0] = 1;
+    run_window(2000, 100_000);
+    begin
+      real share;
+      share = real'(lines_maint[0]) / real'(window_cycles);
+      $display("zero share 51: maintenance takes %.4f of port 0 (expected %.4f)", share,
+               51.0 / 256.0);
+      if (share < 0.98 * 51.0 / 256.0 || share > 1.02 * 51.0 / 256.0)
+        fail("maintenance share 51 off its bucket rate");
+    end
+
     // maintenance also takes the releasing host's turns
     default_settings();
     start_scenario();
