@@ -120,11 +120,11 @@ $(LARGE_UNITS): synth-large-%:
 	$(if $(filter $*,$(SYNTH_MODELS)),-$(ORFS_STA) WORK_HOME=$(SYNTH_HOME)/large/units/$* SYNTH_TOP=$* \
 	  SYNTH_MODEL=1 SYNTH_NETLISTS=$(SYNTH_HOME)/large/units/$*/$(call NETLIST,$*))
 
-# one unit at its default parameters, for example make synth-unit UNIT=clm_tracker
+# one unit at its default parameters or at SYNTH_PARAMS, for example make synth-unit UNIT=clm_tracker
 synth-unit:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@test -n "$(UNIT)" || { echo "synth-unit: name the module with UNIT=" >&2; exit 1; }
-	$(ORFS) WORK_HOME=$(SYNTH_HOME)/$(UNIT) SYNTH_TOP=$(UNIT) $(SYNTH_HOME)/$(UNIT)/$(call NETLIST,$(UNIT))
+	$(ORFS) WORK_HOME=$(SYNTH_HOME)/$(UNIT) SYNTH_TOP=$(UNIT) SYNTH_PARAMS='$(SYNTH_PARAMS)' $(SYNTH_HOME)/$(UNIT)/$(call NETLIST,$(UNIT))
 	$(ORFS_STA) WORK_HOME=$(SYNTH_HOME)/$(UNIT) SYNTH_TOP=$(UNIT) \
 	  SYNTH_NETLISTS=$(SYNTH_HOME)/$(UNIT)/$(call NETLIST,$(UNIT))
 

@@ -46,6 +46,8 @@ module clm_host_rd
   localparam int SPAN_W = 15;
   localparam int LINE_W = PAGE_LOG - LINE_OFF_W;
   localparam int QUEUE = 2;
+  localparam int SELECT_COPIES = 8;
+  localparam int LANES_W = DATA_W / SELECT_COPIES;
 
   typedef struct packed {
     logic [TAG_W-1:0]    tag;
@@ -273,10 +275,20 @@ module clm_host_rd
     bypass_beat.data = i_ret.data;
   end
 
-  // burst context
-  logic [TAG_W-1:0] load_tag;
+  // The returned tag and the pick each read their own copy of the burst shape, so that the
+  // bypass decision, which comes late from the return, only chooses between the two. A bypassed
+  // read is a good single-line read returned on its own slot.
+  logic [PAGE_LOG-1:0] ret_addr;
+  logic [         7:0] ret_len;
+  logic [         2:0] ret_size;
+  logic                ret_wrap;
 
-  assign load_tag = bypass_more ? ret_tag : pick;
+  always_comb begin
+    ret_addr = addr_r[ret_tag];
+    ret_len  = len_r[ret_tag];
+    ret_size = size_r[ret_tag];
+    ret_wrap = wrap_r[ret_tag];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,33 +301,36 @@ module clm_host_rd
   end
 
   always_ff @(posedge i_clk) begin
-    if (pick_load || bypass_more) begin
-      serve_tag_r <= load_tag;
-      serve_len_r <= len_r[load_tag];
-      serve_size_r <= size_r[load_tag];
-      serve_wrap_r <= wrap_r[load_tag];
+    if (bypass_more) begin
+      serve_tag_r <= ret_tag;
+      serve_len_r <= ret_len;
+      serve_size_r <= ret_size;
+      serve_wrap_r <= ret_wrap;
+      serve_base_line_r <= base_line(ret_addr[PAGE_LOG-1:LINE_OFF_W], ret_len, ret_size, ret_wrap);
+      serve_slot_r <= i_ret.slot;
+      serve_lines_r <= LINES_W'(1);
+      serve_failed_r <= 1'b0;
+      serve_resp_r <= RESP_OKAY;
+      serve_id_r <= id[ret_tag];
+      serve_beat_r <= 8'd1;
+      serve_addr_r <= beat_next(ret_addr, ret_len, ret_size, ret_wrap);
+      serve_level_r <= ret_level;
+    end else if (pick_load) begin
+      serve_tag_r <= pick;
+      serve_len_r <= len_r[pick];
+      serve_size_r <= size_r[pick];
+      serve_wrap_r <= wrap_r[pick];
       serve_base_line_r <= base_line(
-          addr_r[load_tag][PAGE_LOG-1:LINE_OFF_W],
-          len_r[load_tag],
-          size_r[load_tag],
-          wrap_r[load_tag]
+          addr_r[pick][PAGE_LOG-1:LINE_OFF_W], len_r[pick], size_r[pick], wrap_r[pick]
       );
-      serve_slot_r <= slot_r[load_tag];
-      serve_lines_r <= lines_r[load_tag];
-      serve_failed_r <= failed_r[load_tag];
-      serve_resp_r <= resp_r[load_tag];
-      serve_id_r <= id[load_tag];
-      if (bypass_more) begin
-        serve_beat_r <= 8'd1;
-        serve_addr_r <= beat_next(
-            addr_r[load_tag], len_r[load_tag], size_r[load_tag], wrap_r[load_tag]
-        );
-        serve_level_r <= ret_level;
-      end else begin
-        serve_beat_r  <= '0;
-        serve_addr_r  <= addr_r[load_tag];
-        serve_level_r <= level_r[load_tag];
-      end
+      serve_slot_r <= slot_r[pick];
+      serve_lines_r <= lines_r[pick];
+      serve_failed_r <= failed_r[pick];
+      serve_resp_r <= resp_r[pick];
+      serve_id_r <= id[pick];
+      serve_beat_r <= '0;
+      serve_addr_r <= addr_r[pick];
+      serve_level_r <= level_r[pick];
     end else if (issue) begin
       serve_beat_r <= serve_beat_r + 1'b1;
       serve_addr_r <= beat_next(serve_addr_r, serve_len_r, serve_size_r, serve_wrap_r);
@@ -399,9 +414,43 @@ module clm_host_rd
     end
   end
 
+  // Each group of data lanes has its own copy of the output select, computed a cycle ahead, so
+  // that no select fans out to every lane. The keep attribute stops synthesis from merging the
+  // copies back into one register.
+  logic                                  show_queue_nxt;
+  logic                                  show_buffer_nxt;
+  logic [SELECT_COPIES-1:0]              show_queue_r;
+  logic [SELECT_COPIES-1:0]              show_buffer_r;
+  logic [SELECT_COPIES-1:0][LANES_W-1:0] queue_lanes;
+  logic [SELECT_COPIES-1:0][LANES_W-1:0] buffer_lanes;
+  logic [SELECT_COPIES-1:0][LANES_W-1:0] out_lanes;
+
+  always_comb begin
+    show_queue_nxt  = push_read || push_bypass || (pop_queue ? queue_valid_r[1] : queue_valid_r[0]);
+    show_buffer_nxt = !show_queue_nxt && issue && !serve_failed_r;
+  end
+
+  for (genvar c = 0; c < SELECT_COPIES; c++) begin : g_select
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        show_queue_r[c]  <= 1'b0;
+        show_buffer_r[c] <= 1'b0;
+      end else begin
+        show_queue_r[c]  <= show_queue_nxt;
+        show_buffer_r[c] <= show_buffer_nxt;
+      end
+    end
+
+    assign queue_lanes[c] = queue_r[0].data[c*LANES_W+:LANES_W];
+    assign buffer_lanes[c] = buffer_data[c*LANES_W+:LANES_W];
+    assign out_lanes[c] = (queue_lanes[c] & {LANES_W{show_queue_r[c]}}) |
+        (buffer_lanes[c] & {LANES_W{show_buffer_r[c]}});
+  end
+
   assign o_rvalid = (queue_valid_r[0] || read_valid_r) && !i_stop;
   assign o_rid    = out_beat.meta.id;
-  assign o_rdata  = out_beat.data;
+  assign o_rdata  = out_lanes;
   assign o_rresp  = out_beat.meta.resp;
   assign o_rlast  = out_beat.meta.last;
   assign o_ruser  = out_beat.meta.user;
@@ -418,7 +467,7 @@ module clm_host_rd
     release_from_serve = issue && last;
     release_valid      = release_from_serve || (bypass && !bypass_more);
     release_tag        = release_from_serve ? serve_tag_r : ret_tag;
-    release_slot       = release_from_serve ? serve_slot_r : slot_r[ret_tag];
+    release_slot       = release_from_serve ? serve_slot_r : i_ret.slot;
     release_lines      = release_from_serve ? serve_lines_r : LINES_W'(1);
     release_need       = ~({MAX_LINES{1'b1}} << release_lines);
 
@@ -427,7 +476,19 @@ module clm_host_rd
     release_mask       = release_span[SLOTS-1:0] | release_span[2*SLOTS-1:SLOTS];
   end
 
-  assign o_slot_free = release_valid ? release_mask : '0;
+  // The slots reach the request stage a cycle after the release, because the pick and the
+  // bypass decision behind the mask are too deep for the port budget.
+  logic [SLOTS-1:0] slot_free_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_free_r <= '0;
+    end else begin
+      slot_free_r <= release_valid ? release_mask : '0;
+    end
+  end
+
+  assign o_slot_free = slot_free_r;
 
   // The tag goes back only with the last beat at the host, so that beats waiting in the
   // output queue count against the 64 reads a port holds.
@@ -481,6 +542,35 @@ module clm_host_rd
   ) && $stable(
       o_ruser
   ));
+
+  a_show_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      show_queue_r == {SELECT_COPIES{queue_valid_r[0]}})
+  else $error("clm_host_rd: output select copy differs from the queue state");
+
+  a_show_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      show_buffer_r == {SELECT_COPIES{read_valid_r && !read_zero_r && !queue_valid_r[0]}})
+  else $error("clm_host_rd: output select copy differs from the buffer read");
+
+  a_rdata :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rvalid |-> (o_rdata == out_beat.data))
+  else $error("clm_host_rd: output data differs from the output beat");
+
+  a_bypass_good :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass |-> !failed_r[ret_tag] && (lines_r[ret_tag] == LINES_W'(1)))
+  else $error("clm_host_rd: bypass of a failed or multi-line read");
+
+  a_bypass_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass |-> (i_ret.slot == slot_r[ret_tag]))
+  else $error("clm_host_rd: single-line read returned off its slot");
+
+  a_slot_free_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slot_free_r & (release_valid ? release_mask : '0)) == '0)
+  else $error("clm_host_rd: slot released in two cycles in a row");
 
   a_pick_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_load |-> pick_grant[pick]);

@@ -409,13 +409,25 @@ module clm_host_wr
   logic [MAX_LINES-1:0] pick_need;
   logic [  2*SLOTS-1:0] pick_span;
   logic [    SLOTS-1:0] pick_mask;
+  logic [    SLOTS-1:0] failed_free_r;
 
   assign pick_need = ~({MAX_LINES{1'b1}} << lines_r[pick]);
   assign pick_span = (2 * SLOTS)'(pick_need) << slot_r[pick];
   assign pick_mask = pick_span[SLOTS-1:0] | pick_span[2*SLOTS-1:SLOTS];
   assign release_valid = b_load;
   assign release_tag = pick;
-  assign o_slot_free = wack_slots | ((b_load && failed_r[pick]) ? pick_mask : '0);
+
+  // The run of a failed write leaves a cycle after its pick, because the ready vector and the
+  // pick behind its mask are too deep for the port budget.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      failed_free_r <= '0;
+    end else begin
+      failed_free_r <= (b_load && failed_r[pick]) ? pick_mask : '0;
+    end
+  end
+
+  assign o_slot_free = wack_slots | failed_free_r;
 
   // the tag goes back with the b handshake, so that a waiting b counts against the 64 writes
   assign o_tag_free_valid = b_accept;
@@ -456,6 +468,10 @@ module clm_host_wr
   ) && $stable(
       o_buser
   ));
+
+  a_failed_free_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (failed_free_r & wack_slots) == '0)
+  else $error("clm_host_wr: slot of a failed write noticed by memory");
 
   a_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
