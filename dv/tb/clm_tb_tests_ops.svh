@@ -1592,9 +1592,11 @@ class clm_tb_test_host_down_live extends clm_tb_ops_base;
           ));
 
     // The fifo drains and HOST_DOWN takes the port down under traffic. The last memory port
-    // stalls meanwhile, so that the completion cannot be read before the response.
-    last.stall_from = env.now;
+    // stalls meanwhile, so that the completion cannot be read before the response. The stall
+    // starts 100 cycles ahead of the drain, so that the host has lines held there when it stops.
+    last.stall_from  = env.now;
     last.stall_until = 64'h7FFF_FFFF_FFFF;
+    env.cycles(100);
     fm.service_on = 1;
     foreach (fillers[i]) begin
       fm.wait_resp(tags[i], resp);
@@ -1607,7 +1609,10 @@ class clm_tb_test_host_down_live extends clm_tb_ops_base;
     wait_op(down_op, 30000, "HOST_DOWN under traffic");
     if (sb.t_stop_seen[h] >= 0) sb.tally("host_down.stop_seen_live");
 
-    // back up
+    // back up, after the host has let go of the AW and W it still showed, so that HOST_UP finds
+    // no request in flight
+    env.host[h].drop_link();
+    env.cycles(2);
     fm.host_up(h);
     env.host[h].restart();
     env.host[h].rready_pct = 100;
