@@ -203,9 +203,7 @@ before commit 0de7e0e are void and are not listed.
    ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, , , , , not yet laid out under the current constraints,
    ``clm_host_lists``, "``NUM_PORTS`` 2, ``DEV_AW`` 42", , , , , not yet laid out under the current constraints,
 
-The host port's write path misses its port budget by 2.3 ps already on its
-synthesized netlist, at ``o_slot_free`` (Colima-PMC synthesis and timing, Unit
-port budgets). The request lists come to 79,765 cells with eight memory ports, past what one
+The request lists come to 79,765 cells with eight memory ports, past what one
 flow run holds on the build machine, so they are laid out with two, each
 port's lists at full size.
 

@@ -154,9 +154,10 @@ The layout gives each unit 1,250 ps of a path that crosses a unit boundary.
 ``make synth-unit UNIT=<module>`` synthesizes one module alone at the large
 build's parameters and times it against that budget. The units below are
 those whose budget shapes their RTL. Slack is the worst at the slow corner, in
-ps. The host port's write path and request lists were timed by hand in
-OpenROAD with ``syn/constraint.sdc`` on the netlists of the synthesis step of
-``make pnr-<unit>``, and ``make synth-unit`` has not been run for either.
+ps. The host port's read and write paths were synthesized with the
+parameters of their layout (``SYNTH_PARAMS``), and the request lists were
+timed by hand in OpenROAD with ``syn/constraint.sdc`` on the netlist of the
+synthesis step of ``make pnr-clm_host_lists``.
 
 ====================  ======  ====================================================  =======
 Unit                  Slack   Worst path                                            Commit
@@ -165,8 +166,8 @@ Unit                  Slack   Worst path                                        
 ``clm_mem_port``      208.1   ``i_alloc`` to ``u_tracker/issued_r``                 7f3ea14
 ``clm_extent_map``    903.2   not recorded                                          d7f50c2
 ``clm_host_port``     -114.1  ``i_ret`` to ``u_rd/u_order/next_r``                  e17a26a
-``clm_host_rd``       38.7    ``i_ret`` to ``serve_addr_r``                         0e43ac9
-``clm_host_wr``       -2.3    ``acked_r`` to ``o_slot_free``, 26 cells deep         711f5ae
+``clm_host_rd``       225.0   ``i_ret`` to ``serve_addr_r``                         e771cd4
+``clm_host_wr``       528.9   ``i_wack_valid`` to ``acked_r``                       e771cd4
 ``clm_host_lists``    190.1   ``i_done_tag`` to ``next_r``                          711f5ae
 ====================  ======  ====================================================  =======
 
@@ -192,12 +193,14 @@ The RTL keeps these paths short in the following ways.
 * The extent map registers its update and ownership read data, which
   management reads a cycle later.
 * The host port registers the channel interleave on entry. Its read path keeps
-  the bypass terms per tag in registers and masks the ID-order link late with
-  the release.
+  the bypass terms per tag in registers, masks the ID-order link late with the
+  release, and reads the burst shape for the returned tag and for the pick side
+  by side. Both paths register their slot releases, so a freed slot reaches the
+  request stage a cycle later, and the read path's output data is one gate
+  behind the reorder buffer, selected by eight registered copies of the output
+  select, one for each 64 lanes.
 
-The write path misses by 2.3 ps at WC (+646.7 ps at BC), through the
-line-count compare, the ready vector, the response pick and the mask of the
-picked run. The host port has not been timed alone since its read path
+The host port has not been timed alone since its read path
 (commit 0e43ac9) and decode (commit 2401608) changed, so its slack on the
 current RTL is not known.
 

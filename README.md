@@ -137,6 +137,27 @@ table below unchanged.
 | 64 KiB release under full load, one memory port in use, zero-fill share 51/256 | within 3,000 cycles, others keep 80% | not run | 2,918 cycles, 82.4% | `release_load_one_port` |
 | Reads a host can have outstanding with RREADY low | 66 single-line, 18 four-line (specification) | 66 and 18 | 66 and 18 | `read_capacity` |
 
+After the host port's channel register reset (commit 5716978), its
+shallower slot release and read data outputs (commit e771cd4) and the
+`host_down_live` fix below, `make lint`, `make elab`, the unit rows
+`clm_host_port`, `clm_host_order` and `clm_host_order_props`, the host
+port's test-bug rows, and `latency`, `read_capacity`, `mem_util`,
+`mem_util_mixed`, `bursts`, `same_id`, `random`, `smoke`, `port_stall`,
+`host_down_live` and `release_load` in both builds and
+`release_load_one_port` in the small build were run again and passed, seed 1.
+They gave a lowest port of 94.50% (large) and 98.51% (small) in `mem_util`,
+98.52% and 99.78% admission in `mem_util_mixed`, 983 cycles with 81.2% kept
+(large) and 1,675 cycles with 84.9% (small) in `release_load`, 2,918 cycles
+with 82.4% in `release_load_one_port`, 66 and 18 reads in `read_capacity` and
+8 and 4 cycles in `latency`. `host_down_live` now drops the host's link after
+HOST_DOWN completes and before HOST_UP, so that the AW and W the testbench
+host still showed are not taken by the restarted port, and stalls the last
+memory port 100 cycles before the response fifo drains, so that the
+completion cannot be read before the response. Before that change the test
+failed on some seeds at commit 0de7e0e (11 and 14 in the large build, 12 in
+the small build) and on seed 1 of the large build once the slot release moved
+a cycle. With it, seeds 1 to 5, 11, 12 and 14 pass in both builds.
+
 `make test` ran 107 rows (19 unit testbenches, 88 top-level runs), all
 passing, with no known-issue row. `churn` passed on seeds 1 to 3 in both builds.
 Outside CI, `make regress` on a clean clone of commit de79cd7 passed `churn`
@@ -165,9 +186,9 @@ endpoint. The small build (`make synth-small`, RTL of commit 3cbf750) has
 layout's port delays and 763.7 ps between registers. The large build (`make
 synth-large`, commit 8cf616f) has 3,806,676 cells, 378,418 flops and 426
 macros, with 276.4 ps of slack and 501.9 ps between registers. Against the per-unit port budgets of the layout,
-QoS now keeps 198.7 ps and the memory port 208.1 ps (`make synth-unit`,
-commits 9ab7fb0 and 7f3ea14), and the host port's write path misses by
-2.3 ps. Details are in [doc/synthesis.rst](doc/synthesis.rst).
+QoS now keeps 198.7 ps, the memory port 208.1 ps, and the host port's read
+and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits 9ab7fb0,
+7f3ea14 and e771cd4). Details are in [doc/synthesis.rst](doc/synthesis.rst).
 
 `make gates` passes on the small build's netlist of commit 3cbf750: the netlist
 leaves reset from X with every control output known (Icarus, 245 s), and it
@@ -212,7 +233,7 @@ and proofs on the same 8-core machine: lint about 1 minute, test 16, elab
 | Item | Reason |
 |---|---|
 | Layout incomplete | Every unit is being laid out again under the constraints of commit 0de7e0e, which void the earlier runs, and the host port's request lists (79,765 cells) are past what one flow run holds. Details are in [Colima-PMC layout](doc/layout.rst). |
-| Unit port budget missed | The host port's write path misses by 2.3 ps at WC (`acked_r` to `o_slot_free`), timed by hand on the synthesis netlist of `make pnr-clm_host_wr`. `make synth-unit` has not been run on it, nor on the whole host port since its read path changed, and the other units meet their budgets. |
+| Host port not timed whole | Every unit and block meets its budget in `make synth-unit`, but the whole host port has not been timed alone since its read path changed. |
 | Zero-fill share below its setting | The `qos_zero_share` row (known) measures zero-fill writes at 0.169 of a port's cycles at share 51/256 (0.199) in both builds, which is 1/6 and outside the test's 5%. |
 | Thin margin in `release_load` | The large build keeps 80.3% of a host's bandwidth against the 80% target. |
 | Small build synthesized before the timing changes | The small build and the netlist of `make gates` (commit 3cbf750) precede the timing changes to QoS, the extent map, the host port and the memory port, and the large build's top-level run (commit 8cf616f) those to QoS and the memory port. |
