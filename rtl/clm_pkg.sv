@@ -129,7 +129,9 @@ package clm_pkg;
     logic [QUOTA_W-1:0]  quota;
   } qos_cfg_t;
 
-  localparam qos_cfg_t QOS_RESET = '{weight: WEIGHT_RESET, cap: '0, quota: QUOTA_RESET};
+  // positional, because icarus reads this package for the gate-level reset check and takes no
+  // member names in a parameter's pattern
+  localparam qos_cfg_t QOS_RESET = '{WEIGHT_RESET, '0, QUOTA_RESET};
 
   // quota limit table, entry i holding the quota less i - 1 lines, so that one cycle's
   // occupancy can be judged for a head of one to five lines after up to two frees
