@@ -5,8 +5,15 @@ set -euo pipefail
 netlist=$1
 out=$2
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+libs=$FLOW_HOME/platforms/asap7/lib/NLDM
 [[ -f $netlist ]] || { echo "gates: no netlist $netlist, run make synth-small first" >&2; exit 1; }
+for tool in iverilog vvp verilator yosys yosys-abc python3; do
+  command -v $tool > /dev/null || { echo "gates: $tool not found" >&2; exit 1; }
+done
 ls "$cells"/*RVT*.v "$cells/empty.v" > /dev/null
+cell_libs=("$libs"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_nldm_2*.lib.gz "$libs"/asap7sc7p5t_SEQ_RVT_TT_nldm_2*.lib)
+macro_libs=("$libs"/fakeram7_*.lib "$libs"/fakeregfile_*.lib)
+ls "${cell_libs[@]}" "${macro_libs[@]}" > /dev/null
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
@@ -50,6 +57,73 @@ fi
 echo "gates cells: $cell_check ($(cat "$out/cell_models.log" | tail -n 1), $((SECONDS - start)) s)," \
   "log $out/cell_check.log"
 
+# The expanded copy is proved equivalent to the netlist by dsec in ABC, one module at a time. The
+# netlist's cells take their functions from the platform's liberty files, and the macros and the
+# instances of other modules are cut out as ports of both sides. Every flop starts at 0, because dsec
+# compares the two from one initial state. One module per Yosys run keeps each run under 1 GB.
+prove_module() {
+  local index=$1 side
+  for side in netlist expanded; do
+    {
+      [[ $side == expanded ]] || echo "read_liberty -ignore_miss_func ${cell_libs[*]}"
+      echo "read_liberty -lib ${macro_libs[*]}"
+      echo "read_verilog -lib $out/equiv/${side}_ports.v"
+      echo "read_verilog -overwrite $out/equiv/${side}_$index.v"
+      echo "hierarchy -check -top $(sed -n "${index}p" "$out/equiv/modules.txt")"
+      echo "expose -evert t:clm_* t:fakeram7_* t:fakeregfile_*"
+      echo "flatten -noscopeinfo"
+      echo "proc"
+      echo "techmap"
+      echo "setundef -undriven -init -zero"
+      echo "aigmap"
+      echo "opt_clean"
+      echo "write_aiger -map $out/equiv/${side}_$index.map $out/equiv/${side}_$index.aig"
+    } > "$out/equiv/${side}_$index.ys"
+    yosys -q -l "$out/equiv/${side}_$index.log" -s "$out/equiv/${side}_$index.ys" > /dev/null 2>&1 || return 1
+  done
+  cmp -s <(grep -e '^input' -e '^output' "$out/equiv/netlist_$index.map") \
+    <(grep -e '^input' -e '^output' "$out/equiv/expanded_$index.map") || return 1
+  # dsec needs flops, so a module without any is compared by cec
+  local command=dsec
+  [[ $(head -n 1 "$out/equiv/netlist_$index.aig" | cut -d' ' -f4) == 0 ]] && command=cec
+  timeout -k 10 1800 yosys-abc -c "$command $out/equiv/netlist_$index.aig $out/equiv/expanded_$index.aig" \
+    > "$out/equiv/abc_$index.log" 2>&1
+  grep -q '^Networks are equivalent' "$out/equiv/abc_$index.log"
+}
+
+start=$SECONDS
+equiv=FAIL
+proved=0
+rm -rf "$out/equiv"
+mkdir -p "$out/equiv"
+if [[ $cell_check == PASS ]]; then
+  for side in netlist expanded; do
+    awk -v prefix="$out/equiv/$side" '
+      /^module / { index_module++; file = prefix "_" index_module ".v"; header = 1 }
+      file { print > file }
+      header || /^  (input|output) / || /^endmodule/ { print > (prefix "_ports.v") }
+      header && /\);$/ { header = 0 }
+      /^endmodule/ { close(file); file = "" }' "$out/clm_pmc_$side.v"
+    grep -o '^module [^ (]*' "$out/clm_pmc_$side.v" | cut -d' ' -f2 > "$out/equiv/${side}_modules.txt"
+  done
+  cmp -s "$out/equiv/netlist_modules.txt" "$out/equiv/expanded_modules.txt" &&
+    cp "$out/equiv/netlist_modules.txt" "$out/equiv/modules.txt"
+  modules=$(wc -l < "$out/equiv/netlist_modules.txt")
+  export out
+  export -f prove_module
+  export cell_libs_list="${cell_libs[*]}" macro_libs_list="${macro_libs[*]}"
+  if [[ -f $out/equiv/modules.txt ]]; then
+    seq 1 "$modules" | xargs -P 4 -I {} bash -c \
+      'cell_libs=($cell_libs_list); macro_libs=($macro_libs_list); prove_module {} && echo {} ||
+       echo "gates equivalence: module {} not proved, logs $out/equiv/*_{}.log" >&2' > "$out/equiv/proved.txt"
+    proved=$(wc -l < "$out/equiv/proved.txt")
+    [[ $modules -gt 0 && $proved -eq $modules ]] && equiv=PASS
+  else
+    echo "gates equivalence: the module lists differ" >&2
+  fi
+fi
+echo "gates equivalence: $equiv ($proved of ${modules:-0} modules, $((SECONDS - start)) s), logs $out/equiv"
+
 # The testbench is class based, so it needs Verilator. Verilator runs alone and exits before the C++
 # is compiled, because its 5 GB would otherwise stay resident beside the compiler jobs. The 320 MB
 # of C++ is compiled at -O0 in 32 groups, which keeps each compiler job under 1 GB.
@@ -58,7 +132,7 @@ grep -v '^-f' dv/tb/clm_tb.f > "$out/tb.f"
 rc=1
 smoke=FAIL
 : > "$out/smoke_build.log"
-if [[ $cell_check == PASS ]]; then
+if [[ $equiv == PASS ]]; then
   rc=0
   rm -rf "$out/smoke"
   /usr/bin/time -f 'verilator %M KB' -o "$out/smoke_build.mem" \
@@ -81,11 +155,11 @@ if [[ $rc -eq 0 ]]; then
     > "$out/smoke.log" 2>&1 || true
   grep -qx 'PASS smoke' "$out/smoke.log" && ! grep -q '%Error' "$out/smoke.log" && smoke=PASS
   [[ $smoke == PASS ]] || tail -n 20 "$out/smoke.log" >&2
-elif [[ $cell_check == PASS ]]; then
+elif [[ $equiv == PASS ]]; then
   tail -n 20 "$out/smoke_build.log" >&2
 fi
 echo "gates smoke: $smoke (verilator ${verilate_time:-0} s, compile $compile_time s," \
   "run $((SECONDS - start - build_time)) s, peak $(grep -h ' KB$' "$out/smoke_build.mem" 2>/dev/null | paste -sd ' '))," \
   "log $out/smoke.log"
 
-[[ $reset == PASS && $cell_check == PASS && $smoke == PASS ]]
+[[ $reset == PASS && $cell_check == PASS && $equiv == PASS && $smoke == PASS ]]
