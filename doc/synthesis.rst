@@ -213,7 +213,7 @@ Each run writes its reports under ``<build folder>/syn/<build>/reports``.
 Gate-level checks
 -----------------
 
-``make gates`` simulates the netlist of the small build, so it needs a run of
+``make gates`` checks the netlist of the small build, so it needs a run of
 ``make synth-small`` in the same build folder first. It is not part of CI. The
 platform's Verilog files for the fakeram7 and fakeregfile macros cannot stand
 in for them: the fakeram7 ``.v`` files OR the written data into the word, and
@@ -223,47 +223,66 @@ and holds its output between reads. A register file returns the old word when
 it reads the word being written. An unknown enable or address makes the array
 and the read unknown.
 
-Three checks run, and the target fails when any of them fails:
+Four checks run. The target fails when any of them fails, when a tool, the
+netlist, a cell model or a liberty file is missing, and when a log lacks the
+line that reports its result.
 
-#. Reset from an unknown state (``syn/clm_gates_reset_tb.sv``, in Icarus, with
-   the platform's RVT cell models, in which every flop and macro word starts at
-   X). Reset is held for 8 cycles with every VALID input and ``i_psel`` low and
-   every payload input unknown. Every VALID, READY, PREADY, PSLVERR and IRQ
-   output must be 0 or 1 in each of the 64 cycles after reset, beginning with
-   the first.
+#. Reset from an unknown state (``syn/clm_gates_reset_tb.sv``, in Icarus, on
+   the netlist as written with the platform's RVT cell models and
+   ``empty.v``, in which every flop and macro word starts at X). Reset is held
+   for 8 cycles with every VALID input and ``i_psel`` low and every payload
+   input unknown. Every VALID, READY, PREADY, PSLVERR and IRQ output must be 0
+   or 1 in each of the 64 cycles after reset, beginning with the first.
 #. Cell functions. ``syn/cell_models.py`` reads the function section of the
    platform's Verilog model of every cell that the netlist instantiates and
    writes a two-state model of each, together with an Icarus testbench. The
    testbench drives every input combination into each combinational cell, and
    64 random clock cycles into each flip-flop, and compares the model with the
    platform's model.
-#. The top-level ``smoke`` test on the netlist, unchanged and with its checks
-   (``syn/clm_pmc_gates.sv`` gives the netlist the parameters of ``clm_pmc``).
-   The testbench is class based, so this check is compiled by Verilator, which
-   gives every flop a random value instead of X.
+#. Equivalence of the expanded copy. ``syn/cell_models.py`` also writes a copy
+   of the netlist in which every cell instance is replaced by the function of
+   check 2 on the instance's own nets, and every flip-flop by a register
+   clocked by its ``CLK`` net. The nets, the macros and the module hierarchy
+   are those of the netlist. Yosys writes every module of the netlist and of the
+   copy as an AIGER file. On the netlist side the cells take their functions
+   from the platform's liberty files, and on both sides the macros and the
+   instances of other modules become ports. ABC's ``dsec`` must find each pair
+   equivalent (``cec`` for the two modules without flops). Both sides start
+   with every flop at 0, because ``dsec`` compares two designs from one
+   initial state.
+#. The top-level ``smoke`` test on the expanded copy, unchanged and with its
+   checks (``syn/clm_pmc_gates.sv`` gives the netlist the parameters of
+   ``clm_pmc``). The testbench is class based, so this check is compiled by
+   Verilator, which gives every flop a random value instead of X.
 
-For the smoke test, ``syn/cell_models.py`` also writes a copy of the netlist in
-which every cell instance is replaced by the function of check 2 on the
-instance's own nets, and every flip-flop by a register clocked by its ``CLK``
-net. The nets, the macros and the module hierarchy are those of the netlist.
-The cell instances themselves are not given to Verilator. To decide whether to
-inline a module, it walks the module's list of instances once for each
-instance, so its time grows with the square of the number of instances of one
-cell (the small build has about 110,000 ``AO21x1`` and 90,000 ``DFFHQx4``
-instances). Builds with the cell modules were stopped in that step after 8 and
-11 minutes, and an earlier build with the platform's cell models had not
-finished after 40 minutes. The timing checks, notifiers and X rows of the
-flip-flop table are left out, because Verilator is two-state. The target does
-not compare the expanded copy with the netlist itself, so a fault in the
-expansion would show only as a failure of the smoke test.
+The smoke test runs on the expanded copy, not on the netlist with the
+platform's cell models. Icarus 13 cannot compile the testbench (it stops on
+unpacked structures, ``inside`` and the class code), and Verilator's time on
+netlists with the platform's cell models grows with the square of the cell
+count or faster. On the netlist of ``make synth-unit UNIT=clm_maint`` (10,903
+cells) and on four renamed copies of it under one top level (43,612 cells),
+Verilator took 16 s and 85 s with the cells inlined, and 21 s and 138 s with a
+configuration-file ``no_inline`` for the cell modules. The inline step grew
+from 0.6 s to 15.5 s in the first case, and the scope and link steps from 1.2 s
+and 1.6 s to 30.5 s and 35.9 s in the second. These runs were made by hand with
+``verilator --cc --stats``, without the C++ compile. At the square of the cell
+count the inline step alone would take about an hour on the 661,870 cells of
+the small build, so the netlist as written was not given to Verilator.
 
-The generated C++ comes to about 320 MB, so it is compiled at ``-O0`` in 32
-groups with four jobs. Verilator exits before the compiler starts, because it
-holds about 5 GB until it exits. The memory of the Icarus runs is not measured
-by the target.
+The generated C++ of the expanded copy comes to about 320 MB, so it is
+compiled at ``-O0`` in 32 groups with four jobs. Verilator exits before the
+compiler starts, because it holds about 5 GB until it exits. Each module's
+equivalence runs in its own Yosys process, four at a time, which keeps each
+process small (0.46 GB for the largest module, measured by hand). The memory
+of the Icarus and Yosys runs is not measured by the target.
 
-The figures below are from ``make gates`` on a netlist of 666,267 cells, on
-eight shared cores. The whole target took 23 minutes.
+The figures below are from ``make gates`` on the netlist of commit 0de7e0e
+(661,870 cells in 53 modules), on eight shared cores. The first three checks
+passed. The smoke test did not finish, because the kernel stopped Verilator for
+lack of memory after 552 s, while two layout runs and a second Verilator build
+(the deliberate test bug below) were running on the same machine. The last
+smoke test that passed on a netlist was on the netlist of commit 3cbf750, with
+2,576 cycles.
 
 .. list-table:: ``make gates`` on the small build
    :header-rows: 1
@@ -274,26 +293,32 @@ eight shared cores. The whole target took 23 minutes.
      - Largest process
    * - Reset from X
      - pass
-     - 245 s
+     - 236 s
      - not measured
    * - Cell functions
-     - pass (71 cells)
-     - 25 s
+     - pass (72 cells)
+     - 24 s
+     - not measured
+   * - Equivalence
+     - pass (53 of 53 modules)
+     - 328 s
      - not measured
    * - Smoke, Verilator
-     -
-     - 649 s
-     - 5.2 GB
-   * - Smoke, C++ compile
-     -
-     - 448 s
-     - 0.8 GB
-   * - Smoke, run
-     - pass (2,576 cycles)
-     - 25 s
-     - 41 MB
+     - stopped for memory
+     - 552 s
+     - 5.2 GB when stopped
 
 A copy of the reset testbench with no reset cycles fails in every cycle (the
 host port READY and VALID outputs, the memory port VALID outputs and IRQ are
 X), which shows that it detects unknown outputs. A copy of a generated model
-with one gate changed fails the cell check.
+with one gate changed fails the cell check. The equivalence commands of the
+target, run by hand on the netlist of ``make synth-unit UNIT=clm_maint``, find
+a copy of its expanded netlist with one gate changed at an output not
+equivalent.
+
+The smoke test fails on a copy of the small build's netlist in which one cell
+driving bit 7 of host 0's ``o_h_rdata`` is changed from ``AO21x1`` to
+``OA21x2`` (a deliberate test bug, not in the repository). The copy was
+expanded and built with the commands of ``make gates``, run by hand: Verilator
+took 674 s and 5.2 GB, the C++ compile 331 s with two jobs, and the run 22 s,
+failing at cycle 2,344 with a read response that matches no allowed outcome.

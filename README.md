@@ -100,13 +100,14 @@ make lint test elab coverage formal mutants
 | `make eqy` | the eqy proofs behind the waivers of deliberate test bugs | no |
 | `make model` | Murphi protocol models (needs the Debian package rumur) | no |
 | `make synth` | synthesis and timing of both builds, see [doc/synthesis.rst](doc/synthesis.rst) | no |
-| `make gates` | reset from X and the smoke test on the small build's netlist | no |
+| `make gates` | reset from X, cell functions, equivalence of the expanded netlist and the smoke test on the small build's netlist | no |
 | `make pnr` | layout unit by unit, see [doc/layout.rst](doc/layout.rst) | no |
 
 The CI tools are Verilator 5.052 with `verilator_coverage`, slang, Yosys with
 read_slang, SymbiYosys with bitwuzla, and Verible. `make synth`, `make gates`
 and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`) with the ASAP7
-platform, `make gates` needs Icarus Verilog, and `make eqy` needs eqy.
+platform, `make gates` needs Icarus Verilog and Yosys with `yosys-abc`, and
+`make eqy` needs eqy.
 
 ## Results
 
@@ -190,11 +191,14 @@ QoS now keeps 198.7 ps, the memory port 208.1 ps, and the host port's read
 and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits 9ab7fb0,
 7f3ea14 and e771cd4). Details are in [doc/synthesis.rst](doc/synthesis.rst).
 
-`make gates` passes on the small build's netlist of commit 3cbf750: the netlist
-leaves reset from X with every control output known (Icarus, 245 s), and it
-passes the `smoke` test (Verilator, 2,576 cycles). For the smoke test every
-cell instance is written out as its function by `syn/cell_models.py`, whose
-two-state cell models are checked against the platform's cell models.
+`make gates` on the small build's netlist of commit 0de7e0e (661,870 cells)
+passed three of its four checks: the netlist leaves reset from X with every
+control output known (Icarus, with the platform's cell models), its cell models
+match the platform's, and the copy in which `syn/cell_models.py` writes every
+cell instance out as its function is proved equivalent to the netlist module by
+module with ABC's `dsec`. The `smoke` test on that copy did not finish, because
+Verilator was stopped for memory on the shared build machine. The smoke test
+last passed on the netlist of commit 3cbf750 (Verilator, 2,576 cycles).
 
 Layout (`make pnr-<unit>`, ASAP7, 3,125 ps, slow and fast corners) has been
 run unit by unit from one configuration and one SDC. The units past what one
@@ -236,9 +240,10 @@ and proofs on the same 8-core machine: lint about 1 minute, test 16, elab
 | Host port not timed whole | Every unit and block meets its budget in `make synth-unit`, but the whole host port has not been timed alone since its read path changed. |
 | Zero-fill share below its setting | The `qos_zero_share` row (known) measures zero-fill writes at 0.169 of a port's cycles at share 51/256 (0.199) in both builds, which is 1/6 and outside the test's 5%. |
 | Thin margin in `release_load` | The large build keeps 80.3% of a host's bandwidth against the 80% target. |
-| Small build synthesized before the timing changes | The small build and the netlist of `make gates` (commit 3cbf750) precede the timing changes to QoS, the extent map, the host port and the memory port, and the large build's top-level run (commit 8cf616f) those to QoS and the memory port. |
-| Smoke test on rewritten cells | The netlist smoke test runs on a copy with every cell written out as its function, whose cell models are checked against the platform's but which is not checked for equivalence with the netlist. |
-| Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. The fence proof does not show that a zero-fill pass writes every line of the extent, see [Colima-PMC formal verification](doc/formal.rst). |
+| Whole-design timing not on the current RTL | The small build's timing is of commit 3cbf750 and the large build's top-level run of commit 8cf616f, both before the timing changes to QoS, the host port and the memory port. |
+| Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
+| Gate-level smoke test not passed on a recent netlist | On the netlist of commit 0de7e0e `make gates` passed the reset check and the equivalence of all 53 modules, but Verilator was stopped for memory beside layout runs, so the smoke test last passed on the netlist of commit 3cbf750. |
+| Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | Scoreboard limits after HOST_DOWN | The testbench cannot see the cycle in which HOST_DOWN starts, so until the command's response is read it passes any R, B or ready that follows the usual rules while no stop has been seen, and takes spurious memory reads on lines that a dropped read never reached (issued after its AR) as that piece's own. A dropped line's memory read is not ordered against its host's answered reads of that line. |
