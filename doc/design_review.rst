@@ -230,8 +230,9 @@ level, found the cases below.
      - ``release_load_one_port`` was listed as missed after one attempt, yet
        it programmed a zero-fill share below what the 80% budget allows.
      - medium
-     - The test programs SET_ZERO_SHARE 51/256, the largest share that keeps
-       the other hosts at 80%, and prints the fence cost.
+     - The test programs SET_ZERO_SHARE 48/256, three steps under 51/256, the
+       largest share that keeps the other hosts at 80% at the steady rate, and
+       prints the fence cost.
      - ``release_load_one_port``
    * - 5
      - RUSER and BUSER were checked exactly only in ``commands``. A load level
@@ -259,3 +260,67 @@ level, found the cases below.
        with HOST_DOWN and HOST_UP, latency, backpressure, refresh and poison,
        with every scoreboard check on.
      - ``churn`` (three seeds per build), ``make regress``
+   * - 8
+     - The gate-level smoke test ran on a copy of the netlist in which every
+       cell instance was rewritten as its function, and the copy was never
+       compared with the netlist that synthesis wrote.
+     - medium
+     - Icarus cannot compile the class testbench, and Verilator's time on the
+       platform's cell models grows faster than the cell count, so the smoke
+       test still runs on the rewritten copy. ``syn/gates.sh`` now proves that
+       copy equivalent to the netlist module by module (``dsec`` or ``cec`` in
+       ABC, cell functions from the liberty files, every flop starting at 0)
+       before the smoke test runs, and fails on any module not proved.
+     - ``make gates``
+   * - 9
+     - The layout and synthesis documents told the history of each run
+       (attempts, replays, dies and pins tried) instead of how the flow is set
+       up, and the known-issues rows of the README were paragraphs.
+     - low
+     - Both documents describe the flow, its constraints and settings with
+       their reasons, and give results tables with the make target and commit
+       of each figure. Each known issue is one line and its reason.
+     - reading
+   * - 10
+     - ``chan_r`` in the host port, which steers every request to a memory
+       port, had no reset and held X until the first clock after reset.
+     - medium
+     - It takes the block reset with the channel interleave's reset values,
+       and ``a_chan_range`` checks it against the build.
+     - ``clm_host_port_tb``, every top-level test
+   * - 11
+     - ``clm_mgmt_exec`` held about 700 lines of logic, past the guide of 600
+       per file, with a 200-line block of command checks.
+     - low
+     - The command checks are their own module, ``clm_mgmt_check``. A Yosys
+       equivalence run of ``clm_mgmt`` at the small build's parameters
+       proved the split unchanged (16,296 equivalence cells, outside CI).
+     - ``clm_mgmt_tb``, management top-level tests, test bug m03
+   * - 12
+     - The fence proof did not show that a zero-fill pass writes every line of
+       its extent. A walker that skipped a line or stopped one short would
+       have passed it.
+     - medium
+     - ``formal/clm_maint_fill.sby`` proves by induction at the small build
+       that every line of the extent on a port is written once and nothing
+       outside it, with a concurrent twin in Verilator. Five deliberate
+       walker and engine faults each fail the proof and the twin.
+     - ``make formal`` (``clm_maint_fill``), ``clm_maint_fill_props_tb``
+   * - 13
+     - The scripts had grown to about 2,200 lines against a few short files
+       that call the standard tools.
+     - low
+     - The timing, coverage, test-bug, test and layout report scripts were
+       shortened from 1,463 to 1,146 lines, keeping every check that can fail.
+       They remain longer than a few short files.
+     - ``make test``, ``make coverage``, ``make mutants``
+   * - 14
+     - A zero-fill share that does not divide 256 took one grant in every
+       ceil(256/share) cycles, 1/6 of the port at share 51 instead of 51/256,
+       because the share bucket was clamped at one line.
+     - low
+     - The bucket keeps its remainder past a grant and saturates at its width.
+       ``release_load_one_port`` moved from share 51/256 to 48/256, because
+       51 now takes its full share and leaves the other hosts at the 80%
+       bound.
+     - ``qos_zero_share``, ``clm_port_arb_tb``

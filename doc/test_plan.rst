@@ -241,8 +241,9 @@ examples of the interface specification and needs no design.
        admits a line (an AR or AW) on fewer than 90% of the cycles.
    * - ``release_load_one_port``
      - Release of a 64 KiB extent under full load with every line on port 0
-       (P = 0) and the zero-fill share at 51/256, the largest share with which
-       every other host keeps 80% of its bandwidth. Prints the cycles from the
+       (P = 0) and the zero-fill share at 48/256, three steps under 51/256, the
+       largest share with which every other host keeps 80% of its bandwidth
+       at the steady rate. Prints the cycles from the
        write of CMD to the first zero-fill write (the fence), from there to the
        last zero-fill B, and to the completion read.
    * - ``reset_first_cycle``

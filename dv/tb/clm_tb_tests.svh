@@ -1790,8 +1790,10 @@ class clm_tb_test_release_share extends clm_tb_ops_base;
     fm.set_channel(0, 8, 0);
 
     // The engine takes its share of the port's cycles and the releasing host's turns among the
-    // rest, so every other host keeps 1 - share / 256 of its bandwidth.
-    share = 256 * (100 - kept_pct) / 100;
+    // rest, so every other host keeps 1 - share / 256 of its bandwidth. The share is set three
+    // steps under that bound (48 for 80%), because the fence and the start of the pass take a
+    // little more from the hosts than the steady rate.
+    share = 256 * (100 - kept_pct) / 100 - 3;
     fill_expected = real'(share) / 256.0 + (1.0 - real'(share) / 256.0) / real'(env.num_hosts);
     fm.set_zero_share(share);
     foreach (env.dram[p]) env.dram[p].configure(40, 40, 100);

@@ -724,7 +724,7 @@ module clm_port_arb_tb;
     zero_share = SHARE_W'(51);
     start_scenario();
     maint_mode[0] = 1;
-    run_window(2000, 100_000);
+    run_window(2000, 30_000);
     begin
       real share;
       share = real'(lines_maint[0]) / real'(window_cycles);

@@ -238,7 +238,6 @@ and proofs on the same 8-core machine: lint about 1 minute, test 16, elab
 |---|---|
 | Layout incomplete | Every unit is being laid out again under the constraints of commit 0de7e0e, which void the earlier runs, and the host port's request lists (79,765 cells) are past what one flow run holds. Details are in [Colima-PMC layout](doc/layout.rst). |
 | Host port not timed whole | Every unit and block meets its budget in `make synth-unit`, but the whole host port has not been timed alone since its read path changed. |
-| Zero-fill share below its setting | The `qos_zero_share` row (known) measures zero-fill writes at 0.169 of a port's cycles at share 51/256 (0.199) in both builds, which is 1/6 and outside the test's 5%. |
 | Thin margin in `release_load` | The large build keeps 80.3% of a host's bandwidth against the 80% target. |
 | Whole-design timing not on the current RTL | The small build's timing is of commit 3cbf750 and the large build's top-level run of commit 8cf616f, both before the timing changes to QoS, the host port and the memory port. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
