@@ -188,20 +188,25 @@ before commit 0de7e0e are void and are not listed.
    :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Commit
 
    ``clm_maint``, large build, , , , , not yet laid out under the current constraints,
-   ``clm_qos``, "16 hosts, 2 memory ports", , , , , not yet laid out under the current constraints,
+   ``clm_qos``, "16 hosts, 2 memory ports", , "-56.6 at WC after placement, -219.7 in clock tree repair", , , "no final figures, stopped in clock tree synthesis", 576ec7d
    ``clm_mgmt``, small build, , , , , not yet laid out under the current constraints,
    ``clm_ret_xbar``, small build, , , , , not yet laid out under the current constraints,
    ``clm_pull_net``, small build, , , , , not yet laid out under the current constraints,
-   ``clm_extent_map``, large build, , , , , not yet laid out under the current constraints,
-   ``clm_tracker``, ``NUM_HOSTS`` 16, , , , , not yet laid out under the current constraints,
+   ``clm_extent_map``, large build, , +107.0 at WC after global routing, , , "no final figures, detailed routing stopped twice for memory", 0de7e0e
+   ``clm_tracker``, ``NUM_HOSTS`` 16, , +34.4 at WC after global routing, , "7,367 after the first pass", "no final figures, detailed routing stopped at 10.5 GB", 0de7e0e
    ``clm_mem_port_wr``, ``DEV_AW`` 42, , , , , not yet laid out under the current constraints,
-   ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, , , , , not yet laid out under the current constraints,
+   ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, , +21.5 at WC after global routing, , "3,166 after the first pass", "no final figures, detailed routing stopped at 10.5 GB", 0de7e0e
    ``clm_host_rd``, large build, , , , , not yet laid out under the current constraints,
    ``clm_host_wr``, ``NUM_PORTS`` 8, , , , , not yet laid out under the current constraints,
-   ``clm_host_order``, large build, , , , , not yet laid out under the current constraints,
+   ``clm_host_order``, large build, "6,759", 253.8 / 720.0, 44.4 / 19.4, "0, 0", pass, 0de7e0e
    ``clm_host_req``, large build, , , , , not yet laid out under the current constraints,
    ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, , , , , not yet laid out under the current constraints,
    ``clm_host_lists``, "``NUM_PORTS`` 2, ``DEV_AW`` 42", , , , , not yet laid out under the current constraints,
+
+Setup slack after global routing is the flow's own, on estimated wires, with
+hold met at both corners. A detailed route that was stopped for the build
+machine's memory gives no final figures and counts as no attempt. The other
+units have not yet been laid out under the current constraints.
 
 The request lists come to 79,765 cells with eight memory ports, past what one
 flow run holds on the build machine, so they are laid out with two, each
