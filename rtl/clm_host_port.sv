@@ -366,17 +366,11 @@ module clm_host_port
   // through the channel map. SET_CHANNEL succeeds only while no extent is owned, so no request
   // is past its permission check when the setting changes. The register takes the block reset
   // and not a restart, because a host restart leaves the configuration as it is.
-  localparam chan_cfg_t CHAN_RESET = '{
-      ports_log: 2'($clog2(NUM_PORTS)),
-      gran_log: 4'(CGRAN_LOG_MIN),
-      fold: 1'b0
-  };
-
   chan_cfg_t chan_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chan_r <= CHAN_RESET;
+      chan_r <= chan_reset(NUM_PORTS);
     end else begin
       chan_r <= i_chan;
     end

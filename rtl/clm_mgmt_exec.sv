@@ -73,8 +73,6 @@ module clm_mgmt_exec
   localparam int MAP_CNT_W = $clog2(FMAP_ENTRIES + 1);
   localparam int OWN_CNT_W = $clog2(OWN_ENTRIES + 1);
   localparam int OWN_LOG = $clog2(OWN_ENTRIES);
-  localparam logic [1:0] PORTS_LOG_RESET = 2'($clog2(NUM_PORTS));
-  localparam logic [3:0] CHAN_GRAN_RESET = 4'(CGRAN_LOG_MIN);
 
   exec_state_e                                 state_r;
   exec_state_e                                 state_nxt;
@@ -239,7 +237,7 @@ module clm_mgmt_exec
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ext_log_r <= EXT_LOG_RESET;
-      chan_r    <= '{ports_log: PORTS_LOG_RESET, gran_log: CHAN_GRAN_RESET, fold: 1'b0};
+      chan_r    <= chan_reset(NUM_PORTS);
       for (int h = 0; h < NUM_HOSTS; h++) begin
         for (int w = 0; w < WINDOWS; w++) win_r[h][w] <= '0;
       end

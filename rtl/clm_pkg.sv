@@ -122,6 +122,13 @@ package clm_pkg;
     logic       fold;
   } chan_cfg_t;
 
+  // every port of the build, the smallest granule and no fold
+  function automatic chan_cfg_t chan_reset(input int num_ports);
+    chan_reset = '0;
+    chan_reset.ports_log = 2'($clog2(num_ports));
+    chan_reset.gran_log = 4'(CGRAN_LOG_MIN);
+  endfunction
+
   // per-host qos
   typedef struct packed {
     logic [WEIGHT_W-1:0] weight;

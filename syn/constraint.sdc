@@ -34,13 +34,11 @@ set in_min 0
 set out_min -50
 
 set data_inputs [all_inputs -no_clocks]
-foreach {delay value ports} [list \
-  set_input_delay "-max $io_max" $data_inputs \
-  set_input_delay "-min $in_min" $data_inputs \
-  set_output_delay "-max $io_max" [all_outputs] \
-  set_output_delay "-min $out_min" [all_outputs]] {
-  $delay {*}$value -clock clk -reference_pin [get_pins $neighbor_clock] $ports
-}
+set reference [get_pins $neighbor_clock]
+set_input_delay -max $io_max -clock clk -reference_pin $reference $data_inputs
+set_input_delay -min $in_min -clock clk -reference_pin $reference $data_inputs
+set_output_delay -max $io_max -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs]
 
 # A path from an input straight to an output crosses the unit within the cycle (a crossbar or an
 # arbiter grant). It is taken between registered ports of both neighbors, so it gets one unit
