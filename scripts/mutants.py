@@ -241,21 +241,23 @@ def draw(args):
         print(f"mutants: {untested} rows name no test; fill the test column before committing")
 
 
-# false when the row's line is gone
+# false when the row's text is not on its line
 def plant(row, tree):
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # edits above the line move it, and a line found once elsewhere in the file is the same line
-        found = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
-            return False
-        number = found[0]
+        return False
     text = lines[number - 1]
     lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
+
+
+# lines that hold the row's text, for a row whose own line does not
+def moved_to(row):
+    lines = (ROOT / row["file"]).read_text().splitlines()
+    return [str(i + 1) for i, text in enumerate(lines) if text.strip() == row["old"]]
 
 
 def run_test(tree, out, key):
@@ -335,7 +337,9 @@ def run(args):
             failed = True
         elif row["id"] in waived:
             note = "waiver no longer needed"
-        if status in ("line-gone", "did-not-build"):
+        if status == "line-gone" and moved_to(row):
+            note = "text found on line " + ", ".join(moved_to(row)) + ", move the row to its statement"
+        elif status in ("line-gone", "did-not-build"):
             note = "remove this row from the table"
         elif status.endswith("no-result"):
             note = f"runner log under {out}"
