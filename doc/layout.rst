@@ -93,7 +93,7 @@ unit, and the port delays follow from that split.
 Delay                           Value                            Reason
 ==============================  ===============================  =============================================
 Input, maximum                  1,875 ps (60%)                   the neighbor's 40% from its register plus 20% of wire
-Input, minimum                  0 ps                             a neighbor's register can drive the port over an abutting wire
+Input, minimum                  30 ps                            the fastest flop's clock-to-output at the fast corner, driving an abutting wire
 Output, maximum                 1,875 ps (60%)                   20% of wire plus the neighbor's 40% to its register
 Output, minimum                 -50 ps                           the receiving register's hold time and the skew allowed
                                                                  between the clock trees of two units at the fast corner
@@ -118,6 +118,13 @@ delay of 5,000 ps from the inputs to the outputs, which counts both port
 delays, so that the unit keeps 1,250 ps between its pins. The exception holds
 only where both neighbors register the ports at either end of the path, which
 the top level must keep.
+
+A feedthrough bit must take at least 20 ps at the fast corner, the output
+minimum less the input minimum. With no input minimum, every bit of a
+crossbar needed a hold buffer, which passed the resizer's limit of buffers
+per repair on the return crossbar (1,794 buffers, 1,990 failing endpoints).
+The input minimum is the clock-to-output of DFFHQNx1, the platform's fastest
+flop, at the fast corner (32.2 ps at its smallest load and input slew).
 
 Flow settings
 -------------

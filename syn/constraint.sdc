@@ -25,9 +25,11 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 }
 set neighbor_clock [lindex [lsort $clock_pins] 0]
 
-# A neighbor's register can drive an input over an abutting wire, so an input is given no
-# minimum delay.
-set in_min 0
+# A neighbor's register can drive an input over an abutting wire, so an input's minimum delay is
+# the fastest clock-to-output of the platform's flops at the fast corner (32 ps, DFFHQNx1 at its
+# smallest load and slew), rounded down. A crossbar's feed-through bits need it to meet the output
+# minimum below without a hold buffer on every bit.
+set in_min 30
 
 # An output must stay stable past the receiving register's hold time plus the skew allowed
 # between the clock trees of two units at the fast corner, about 50 ps in all.
