@@ -117,7 +117,13 @@ A feedthrough path is the only timing exception. It is written as a maximum
 delay of 5,000 ps from the inputs to the outputs, which counts both port
 delays, so that the unit keeps 1,250 ps between its pins. The exception holds
 only where both neighbors register the ports at either end of the path, which
-the top level must keep.
+the top level must keep. The feedthrough is timed on a virtual clock
+(``clk_feedthrough``) that carries the same port delays without the reference
+pin, and paths between it and ``clk`` are false. On ``clk`` the input delay of
+such a path would carry the reference pin's propagated arrival and its output
+delay would not, so after clock tree synthesis the path would lose the
+insertion delay at the slow corner (260 ps on the QoS zero-fill grant to
+``o_alloc``) and gain it in hold at the fast corner.
 
 A feedthrough bit must take at least 20 ps at the fast corner, the output
 minimum less the input minimum. With no input minimum, every bit of a
@@ -229,7 +235,9 @@ Limitations
   arcs. How they are timed at the fast corner has not been checked.
 * The clock arrival at one register stands for that of every neighbor
   register, so the port timing is off by the skew between that register and
-  the unit's other registers.
+  the unit's other registers. After clock tree synthesis the reference was
+  within 8 ps of the median sink in five units and 32 ps (``clm_mem_port_ret``,
+  late) and 34 ps (``clm_extent_map``, early, a macro clock pin) off it in two.
 * Each unit is timed alone, so the wiring between units is covered only by
   the port budget, and the top level needs its own run once every unit meets
   it.

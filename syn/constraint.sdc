@@ -47,3 +47,17 @@ set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs
 # share of its own, and the max delay counts the port delays as well.
 set feedthrough_share $unit_share
 set_max_delay [expr {2 * $io_max + $feedthrough_share}] -from $data_inputs -to [all_outputs]
+
+# feedthrough clock
+# On clk a feedthrough path would carry the reference pin's clock arrival in its input delay but
+# not in its output delay, so once the clock is propagated it would lose the whole insertion
+# delay at the slow corner and gain it at the fast one. It is timed on a virtual clock instead,
+# on which the two neighbors' insertion delays cancel at every corner.
+create_clock -name clk_feedthrough -period $clk_period
+set_input_delay -max $io_max -clock clk_feedthrough -add_delay $data_inputs
+set_input_delay -min $in_min -clock clk_feedthrough -add_delay $data_inputs
+set_output_delay -max $io_max -clock clk_feedthrough -add_delay [all_outputs]
+set_output_delay -min $out_min -clock clk_feedthrough -add_delay [all_outputs]
+set_false_path -from [get_clocks clk] -to [get_clocks clk_feedthrough]
+set_false_path -from [get_clocks clk_feedthrough] -to [get_clocks clk]
+set_false_path -from [get_clocks clk] -through $data_inputs -to [all_outputs]
