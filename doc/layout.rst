@@ -19,6 +19,11 @@ in the order of the table below, two at a time under ``make -j2``, and then
 a report, a section of a report or a parsable line is missing, or when a unit
 misses the passing condition. The target is not part of CI.
 
+``make pnr-retime-<unit>`` times a routed unit again on its extracted
+parasitics under the current ``syn/constraint.sdc``, for a change of the
+constraints that leaves the layout as it is. It keeps the flow's own report as
+``6_layout_flow.rpt`` and prints the unit's line of the report.
+
 Units
 -----
 
