@@ -102,6 +102,12 @@ prints ``PASS <name>`` and the counts of its cover points.
        AxLEN + 1 beats with RLAST on the last, no interleaved bursts, no gap
        after a beat, and R and B held while stalled. Errors carry zero data and
        level 0.
+   * - Ready
+     - After INIT_DONE has been read, ARREADY must be high while at most one
+       read of the host is unanswered, and AWREADY while at most one write is,
+       because the input register then has room. The check is off for a host
+       that is down, for a host from its HOST_UP until the response is read,
+       and for a host that has been given a cap since reset.
    * - Load level
      - In ``random``, ``mem_util``, ``mem_util_mixed``, ``fairness_64``,
        ``fairness_256``, ``release_load`` and ``release_load_one_port``, the
@@ -117,14 +123,17 @@ prints ``PASS <name>`` and the counts of its cover points.
        run. Every threshold set that may have been in force in those cycles is
        allowed.
    * - HOST_DOWN
-     - From the write of CMD the host port may stop in any one cycle, and
-       until then every other check holds. The stop may withdraw a held R or
-       B or end a burst early, and from that cycle no ready, R or B appears.
-       The stop must come by the cycle in which the testbench reads the
-       command's response or completion record, and a refused HOST_DOWN must
-       not stop the port. Requests unanswered at the stop may be dropped. At
-       the completion no access of the host is outstanding at any memory port
-       and none appears later.
+     - The host port may stop in any one cycle after the write of CMD, but not
+       while the responses of the commands ahead of it fill the response FIFO,
+       and until then every other check holds. The stop may withdraw a held R
+       or B or end a burst early, and from that cycle no ready, R or B
+       appears. A ready that the ready check requires high and that is low in
+       that window is taken as the stop, and outside it fails. The stop must
+       come by the cycle in which the testbench reads the command's response
+       or completion record, and a refused HOST_DOWN must not stop the port.
+       Requests unanswered at the stop may be dropped. At the completion no
+       access of the host is outstanding at any memory port and none appears
+       later.
    * - Release and zero-fill
      - An owner release writes every line of the extent once per pass, a
        second pass follows an error, and the completion status follows the
@@ -459,9 +468,13 @@ reset with the block. On the first edge of the reset it takes that edge's
 handshakes and then drops every transfer it holds without a response, half-sent
 writes included, while a write whose AW and W had both arrived stays performed.
 
-The testbench cannot see the cycle in which HOST_DOWN starts. An R, B or ready
-between the write of CMD and the read of the response is therefore accepted
-when it follows the usual rules and no stop has been seen before it.
+The interface specification gives no bound from the write of CMD to the start
+of HOST_DOWN, because the executor may still be running earlier commands. The
+testbench sees the start only by a withdrawn R or B, a burst cut short, or a
+ready held low while its input register has room, which needs an idle or
+lightly loaded host without a cap. Otherwise an R, B or ready between the
+write of CMD and the read of the response is accepted when it follows the
+usual rules and no stop has been seen before it.
 
 Memory reads of one line with equal data cannot be told apart, so a read
 dropped by HOST_DOWN is matched to memory reads only once no pending host read
@@ -470,15 +483,21 @@ issued after its AR handshake and completed at memory before the completion
 record was read, through one forward map entry that its lookup may have seen
 before the response was read, and not after the release that ended that entry.
 A piece is admitted whole, so each piece of the read takes one memory read on
-every line or none. Dropped reads take their memory reads in completion order
-and, within a host, in AR order. A memory read that an answered host read took
-by its data is handed to a dropped line when that host read can take another
-unclaimed read of the same write version instead. A memory read that no host
-read and no dropped read can claim fails the test at once, and a dropped read
-still waiting at the end fails it too. Two cases remain open. Spurious reads on
-every line of a piece that was never admitted, issued and completed within
-those bounds, are taken as the piece's own. The memory read of a dropped line
-is not ordered against the answered reads of its own host to that line.
+every line or none. Accesses to a line are issued in admission order, so the
+memory read of a dropped line must also come before those of its host's later
+reads of the line and before every access of a request accepted at a host port
+more than four cycles after the stop (the cycle the stop was seen, or else the
+read of the response or completion record). The four cycles cover the rest of
+a five-line piece whose admission had started. Dropped reads take their memory
+reads in completion order and, within a host, in AR order. A memory read that
+an answered host read took by its data is handed to a dropped line when that
+host read can take another unclaimed read of the same write version instead.
+A memory read that no host read and no dropped read can claim fails the test at
+once, and a dropped read still waiting at the end fails it too. Two cases
+remain open. Spurious reads on every line of a piece that was never admitted,
+issued and completed within those bounds and ahead of every later access to
+those lines, are taken as the piece's own. The memory read of a dropped line is
+not checked to follow those of its host's earlier answered reads of the line.
 
 Where the interface specification leaves the outcome open, the model allows
 each outcome: a burst that is both illegal and outside a window may be answered

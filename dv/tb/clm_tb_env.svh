@@ -126,6 +126,7 @@ class clm_tb_env;
       t_poll = now;
       if (value[0]) begin
         t_init = now;
+        sb.ready_rule = 1;
       end else begin
         foreach (host[h])
         if (host[h].t_first_ready >= 0 && host[h].t_first_ready <= t_poll)

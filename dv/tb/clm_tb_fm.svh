@@ -132,6 +132,7 @@ class clm_tb_fm;
       resp.opcode = int'(word[23:16]);
       for (int i = 0; i < 4; i++) access (0, REG_RESP_DATA0 + 4 * i, 0, resp.data[i], slverr);
       access (1, REG_RESP_POP, 1, unused, slverr);
+      sb.response_popped();
       resp.t = env.now;
       if (last_resp_tag >= 0 && resp.tag != (last_resp_tag + 1) % 256)
         sb.fail(
@@ -165,6 +166,8 @@ class clm_tb_fm;
     bit opens = cmd.opcode == OP_HOST_DOWN && h < model.num_hosts && model.host_state[h] == HOST_UP;
     // a HOST_DOWN for a host that is up opens its window at the CMD write
     if (opens) sb.clear_down_window(h);
+    // a cap may hold ready low from the command on, whatever its status
+    if (cmd.opcode == OP_SET_QOS && h < MAX_HOSTS && cmd.arg[2][15:0] != 0) sb.ever_capped[h] = 1;
     tag = tag_next;
     tag_next = (tag_next + 1) % 256;
     lock();
@@ -172,7 +175,7 @@ class clm_tb_fm;
     if (cmd.opcode != OP_READ_LOG)
       for (int i = 0; i < 4; i++) access (1, REG_ARG0 + 4 * i, cmd.arg[i], unused, slverr);
     access (1, REG_CMD, {16'b0, 8'(tag), 8'(cmd.opcode)}, unused, slverr);
-    if (opens && !slverr) sb.t_down_cmd[h] = env.now;
+    if (!slverr) sb.command_taken(opens ? h : -1);
     unlock();
   endtask
 
@@ -232,6 +235,7 @@ class clm_tb_fm;
         resp.status == ST_OK)
       sb.tally((cmd.opcode == OP_HOST_DOWN) ? "host_down.with_traffic" : "release.with_traffic");
     op = model.apply(cmd, resp.status, tag, t_lo, resp.t);
+    if (cmd.opcode == OP_HOST_UP && h < MAX_HOSTS) sb.host_coming_up[h] = 0;
     if (resp.status != ST_OK) begin
       if (cmd.opcode == OP_HOST_UP && h < model.num_hosts && model.host_state[h] != HOST_UP) begin
         sb.host_stopped[h] = 1;
@@ -258,6 +262,7 @@ class clm_tb_fm;
     if (cmd.opcode == OP_HOST_UP && h < MAX_HOSTS) begin
       sb.host_stopped[h] = 0;
       sb.host_going_down[h] = 0;
+      sb.host_coming_up[h] = 1;
     end
     if (cmd.opcode == OP_HOST_DOWN && h < MAX_HOSTS) sb.host_going_down[h] = 1;
     model.propose(cmd, t_lo, tag_next);

@@ -135,6 +135,7 @@ class clm_tb_host;
         if (r_cut) sb.fail($sformatf("host %0d: gap in the R beats of a burst", index));
       end
     end
+    if (rst_n && !rst_seen) sb.ready_check(index, vif.arready, vif.awready);
     if (sb.host_stopped[index] && (vif.awready || vif.arready || vif.wready))
       sb.fail($sformatf("host %0d: ready high while the host is down", index));
     if (rst_n && (vif.awready || vif.arready || vif.wready)) sb.last_ready[index] = now;

@@ -185,6 +185,7 @@ class clm_tb_drop_read;
   clm_tb_req req;
   clm_tb_version versions[$];
   longint t_complete;
+  longint t_stop;
 endclass
 
 // outcomes of a request
@@ -199,6 +200,9 @@ localparam int LOG_SLACK = 64;
 
 // cycles a write line stays in the upper load-level count after its B reached memory and host
 localparam int LEVEL_FREE_SLACK = 4;
+
+// a piece of at most five lines whose admission has started by the stop ends four cycles later
+localparam int ADMIT_TAIL = 4;
 
 // a line count by cycle, one value per cycle in which it changed
 class clm_tb_count_trace;
@@ -287,10 +291,23 @@ class clm_tb_scoreboard;
   int outstanding[MAX_HOSTS];
   bit host_stopped[MAX_HOSTS];
   bit host_going_down[MAX_HOSTS];
+  bit host_coming_up[MAX_HOSTS];
+  int open_reads[MAX_HOSTS];
+  int open_writes[MAX_HOSTS];
 
-  // HOST_DOWN window: its CMD write, the first cycle its response or completion was shown, a stop
+  // ready rule: on from initialization, off for a host once a cap may have been set
+  bit ready_rule;
+  bit ever_capped[MAX_HOSTS];
+
+  // mailbox: commands taken and responses popped since reset
+  longint cmd_count;
+  longint pop_count;
+
+  // HOST_DOWN window: the commands ahead of it, the first cycle after its CMD write in which the
+  // response fifo had room for it, the first cycle its response or completion was shown, a stop
   // seen at the port before that, and the last R, B and ready of the host
-  longint t_down_cmd[MAX_HOSTS];
+  longint down_index[MAX_HOSTS];
+  longint t_down_room[MAX_HOSTS];
   longint t_down_shown[MAX_HOSTS];
   longint t_stop_seen[MAX_HOSTS];
   longint last_r[MAX_HOSTS];
@@ -311,6 +328,7 @@ class clm_tb_scoreboard;
   clm_tb_drop_read drop_reads[$];
   int drop_lines_on[addr_t];
   clm_tb_mem_event host_claims[addr_t][$];
+  clm_tb_mem_event host_writes[addr_t][$];
   string drop_notes[addr_t][$];
   int version[addr_t];
   longint bver_time[addr_t][$];
@@ -425,13 +443,21 @@ class clm_tb_scoreboard;
     drop_reads.delete();
     drop_lines_on.delete();
     host_claims.delete();
+    host_writes.delete();
     drop_notes.delete();
     for (int h = 0; h < MAX_HOSTS; h++) begin
       r_cur[h] = null;
       outstanding[h] = 0;
+      open_reads[h] = 0;
+      open_writes[h] = 0;
       host_stopped[h] = 0;
       host_going_down[h] = 0;
+      host_coming_up[h] = 0;
+      ever_capped[h] = 0;
     end
+    ready_rule = 0;
+    cmd_count  = 0;
+    pop_count  = 0;
     clear_down_window();
     log_exp.delete();
     last_log_ts = -1;
@@ -580,6 +606,8 @@ class clm_tb_scoreboard;
       fail($sformatf("testbench line count mismatch for %s", req.describe()));
     if (req.write) wr_q[k].push_back(req);
     else rd_q[k].push_back(req);
+    if (req.write) open_writes[req.host]++;
+    else open_reads[req.host]++;
     outstanding[req.host]++;
     level_hold(req);
     cover_request(req);
@@ -660,6 +688,7 @@ class clm_tb_scoreboard;
     if (!last) return;
     r_cur[h] = null;
     void'(rd_q[k].pop_front());
+    open_reads[h]--;
     resolve_read(req);
   endfunction
 
@@ -918,8 +947,9 @@ class clm_tb_scoreboard;
     if (!wr_q.exists(k) || wr_q[k].size() == 0)
       fail($sformatf("host %0d: B with id %0d and no write outstanding", h, bid));
     req = wr_q[k].pop_front();
+    open_writes[h]--;
     req.t_resp = now;
-    req.bresp = resp;
+    req.bresp  = resp;
     writes_done[h]++;
     if (req.maybe_dropped && host_stopped[h])
       fail($sformatf("B after HOST_DOWN for %s", req.describe()));
@@ -1220,6 +1250,8 @@ class clm_tb_scoreboard;
               ev.req = req;
               ev.line = i;
               req.mem_events.push_back(ev);
+              host_writes[ev.dev_line].push_back(ev);
+              if (host_writes[ev.dev_line].size() > 16) void'(host_writes[ev.dev_line].pop_front());
               return ev;
             end
           end
@@ -1268,7 +1300,8 @@ class clm_tb_scoreboard;
   function void clear_down_window(int only = -1);
     for (int h = 0; h < MAX_HOSTS; h++) begin
       if (only >= 0 && h != only) continue;
-      t_down_cmd[h]   = -1;
+      down_index[h]   = -1;
+      t_down_room[h]  = -1;
       t_down_shown[h] = -1;
       t_stop_seen[h]  = -1;
       if (only >= 0) continue;
@@ -1278,9 +1311,48 @@ class clm_tb_scoreboard;
     end
   endfunction
 
-  // the port of a host may stop from the cycle after the CMD write of its HOST_DOWN
+  // The port of a host may stop from the cycle after the CMD write of its HOST_DOWN, and not
+  // while the responses of the commands ahead of it fill the response fifo, because the executor
+  // starts no command then.
   function bit may_stop(int h);
-    return host_going_down[h] && t_down_cmd[h] >= 0 && now > t_down_cmd[h];
+    return host_going_down[h] && t_down_room[h] >= 0 && now > t_down_room[h];
+  endfunction
+
+  // a command was taken into the queue; a HOST_DOWN that opens a window gives its host
+  function void command_taken(int down_host);
+    if (down_host >= 0) begin
+      down_index[down_host] = cmd_count;
+      if (cmd_count - pop_count < RESP_FIFO_DEPTH) t_down_room[down_host] = now;
+    end
+    cmd_count++;
+  endfunction
+
+  // a response left the fifo, which may make room for a waiting HOST_DOWN
+  function void response_popped();
+    pop_count++;
+    for (int h = 0; h < MAX_HOSTS; h++) begin
+      if (down_index[h] < 0 || t_down_room[h] >= 0) continue;
+      if (down_index[h] - pop_count < RESP_FIFO_DEPTH) t_down_room[h] = now;
+    end
+  endfunction
+
+  // An input register with at most one request that has not been answered has room, so its
+  // ready must be high unless the host is capped, down or coming up. Low ready in the window of
+  // a HOST_DOWN is its stop.
+  function void ready_check(int h, bit arready, bit awready);
+    bit ar_low = !arready && open_reads[h] <= 1;
+    bit aw_low = !awready && open_writes[h] <= 1;
+    string what;
+    if (!ready_rule || ever_capped[h] || host_stopped[h] || host_coming_up[h]) return;
+    if (ar_low) what = $sformatf("ARREADY low with %0d reads open", open_reads[h]);
+    else if (aw_low) what = $sformatf("AWREADY low with %0d writes open", open_writes[h]);
+    else return;
+    if (may_stop(h)) begin
+      port_stopped(h, what);
+      tally("host_down.stop_seen_ready");
+    end else begin
+      fail($sformatf("host %0d: %s, so its input register has room", h, what));
+    end
   endfunction
 
   // a held R or B withdrawn, or a burst cut short: the port has stopped and nothing may follow
@@ -1352,6 +1424,8 @@ class clm_tb_scoreboard;
                          ref clm_tb_mem_event outstanding_events[$]);
     clm_tb_version versions[$];
     longint t_stop = (t_down_shown[req.host] >= 0) ? t_down_shown[req.host] : now;
+    if (t_stop_seen[req.host] >= 0 && t_stop_seen[req.host] < t_stop)
+      t_stop = t_stop_seen[req.host];
     if (!req.maybe_dropped)
       fail($sformatf("%s was accepted after HOST_DOWN and never answered", req.describe()));
     if (req.dec.kind != DEC_OK) expect_host_log(req, EVT_DECODE, 1);
@@ -1368,6 +1442,7 @@ class clm_tb_scoreboard;
         clm_tb_drop_read drop = new();
         drop.req = req;
         drop.t_complete = t_complete;
+        drop.t_stop = t_stop;
 
         // a line reaches memory only through a lookup made before the port stopped
         model.possible(req.host, req.dec.lx, req.t_acc, t_stop, versions);
@@ -1423,15 +1498,53 @@ class clm_tb_scoreboard;
     return known[dev];
   endfunction
 
+  // Accesses to a line reach memory in admission order. A dropped read was admitted, if at all,
+  // before its host's later reads of the line and before every request taken at a host port
+  // after the stop, whose lines are admitted later still.
+  function bit drop_follows(clm_tb_drop_read drop, clm_tb_req other);
+    if (other.host == drop.req.host && !other.write && other.seq > drop.req.seq) return 1;
+    return other.t_acc > drop.t_stop + ADMIT_TAIL;
+  endfunction
+
+  // why memory read ev cannot be the dropped read's, or "" when it can; skip is left out
+  function string drop_order(clm_tb_drop_read drop, clm_tb_mem_event ev, clm_tb_mem_event skip);
+    addr_t dev = ev.dev_line;
+    if (host_claims.exists(dev)) begin
+      foreach (host_claims[dev][c]) begin
+        clm_tb_mem_event other = host_claims[dev][c];
+        if (other == skip || other == ev || other.req == null) continue;
+        if (drop_follows(drop, other.req) && other.t_addr <= ev.t_addr)
+          return $sformatf("after the read at %0d of %s", other.t_addr, other.req.describe());
+      end
+    end
+    if (host_writes.exists(dev)) begin
+      foreach (host_writes[dev][w]) begin
+        clm_tb_mem_event other = host_writes[dev][w];
+        if (other.req == null || other.stale) continue;
+        if (drop_follows(drop, other.req) && other.t_addr <= ev.t_addr)
+          return $sformatf("after the write at %0d of %s", other.t_addr, other.req.describe());
+      end
+    end
+    return "";
+  endfunction
+
   // The earliest memory read of a device line that a dropped read could have issued through entry
-  // v: after its AR handshake, complete at memory by the completion of HOST_DOWN, and not after
-  // the release that ended v.
-  function clm_tb_mem_event drop_event(clm_tb_drop_read drop, clm_tb_version v, addr_t dev);
+  // v: after its AR handshake, complete at memory by the completion of HOST_DOWN, not after the
+  // release that ended v, and in admission order.
+  function clm_tb_mem_event drop_event(clm_tb_drop_read drop, clm_tb_version v, addr_t dev,
+                                       output string refused);
+    refused = "";
     if (!unclaimed.exists(dev)) return null;
     foreach (unclaimed[dev][e]) begin
       clm_tb_mem_event ev = unclaimed[dev][e];
+      string order;
       if (ev.t_addr <= drop.req.t_acc || ev.t_done < 0 || ev.t_done > drop.t_complete) continue;
       if (version_late(v, int'(v.entry.dx), ev.t_addr) != "") continue;
+      order = drop_order(drop, ev, null);
+      if (order != "") begin
+        if (refused == "") refused = $sformatf("read at %0d refused, %s", ev.t_addr, order);
+        continue;
+      end
       return ev;
     end
     return null;
@@ -1450,11 +1563,13 @@ class clm_tb_scoreboard;
       if (taken.poison || taken.err) continue;
       if (taken.t_addr <= drop.req.t_acc || taken.t_done > drop.t_complete) continue;
       if (version_late(v, int'(v.entry.dx), taken.t_addr) != "") continue;
+      if (drop_order(drop, taken, taken) != "") continue;
       foreach (unclaimed[dev][u]) begin
         clm_tb_mem_event candidate = unclaimed[dev][u];
         if (candidate.poison || candidate.err || candidate.ver != taken.ver) continue;
         if (candidate.t_addr <= other.t_acc || candidate.t_done < 0) continue;
         if (candidate.t_done >= other.t_resp) continue;
+        if (drop_follows(drop, other) && candidate.t_addr <= taken.t_addr) continue;
         spare = candidate;
         return taken;
       end
@@ -1497,7 +1612,8 @@ class clm_tb_scoreboard;
       for (int i = 0; i < req.nlines; i++) begin
         addr_t dev = model.dev_line(drop.versions[v].entry.dx, req.dec.logical, i);
         clm_tb_mem_event extra = null;
-        clm_tb_mem_event ev = drop_event(drop, drop.versions[v], dev);
+        string refused;
+        clm_tb_mem_event ev = drop_event(drop, drop.versions[v], dev, refused);
         if (ev == null) ev = reclaim(drop, drop.versions[v], dev, extra);
         found.push_back(ev);
         spare.push_back(extra);
@@ -1510,7 +1626,7 @@ class clm_tb_scoreboard;
               i,
               dev,
               port[i],
-              (ev == null) ? "no read" : $sformatf(
+              (ev == null) ? ((refused != "") ? refused : "no read") : $sformatf(
                   "read at %0d%s", ev.t_addr, (extra != null) ? " held by a host read" : ""
               )
           )
@@ -1639,6 +1755,7 @@ class clm_tb_scoreboard;
         if (rd_q[k][i].host != h) continue;
         drop_req(rd_q[k][i], t_complete, left);
         rd_q[k].delete(i);
+        open_reads[h]--;
       end
     end
     foreach (wr_q[k]) begin
@@ -1646,6 +1763,7 @@ class clm_tb_scoreboard;
         if (wr_q[k][i].host != h) continue;
         drop_req(wr_q[k][i], t_complete, left);
         wr_q[k].delete(i);
+        open_writes[h]--;
       end
     end
     r_cur[h] = null;

@@ -196,7 +196,7 @@ The other ten units have not been laid out under these constraints.
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
-| Scoreboard limits after HOST_DOWN | The testbench cannot see the cycle in which HOST_DOWN starts, so until the command's response is read it passes any R, B or ready that follows the usual rules while no stop has been seen, and takes spurious memory reads on lines that a dropped read never reached (issued after its AR) as that piece's own. A dropped line's memory read is not ordered against its host's answered reads of that line. |
+| Scoreboard limits after HOST_DOWN | The testbench sees the start of HOST_DOWN only at a withdrawn R or B, a burst cut short or a ready held low with room in its input register, so for a busy or capped host it passes any R, B or ready that follows the usual rules until the command's response is read. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
 | CI time | The last `.ci/run` took 2,860 s (48 minutes) against an aim of half an hour, on a machine shared with layout runs, most of it in the large build's testbench built with coverage. |
 | Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts come to 1,146 lines, most of them checks that fail on a missing file, section or line. |
 | Port arbiter proof near its time-out | The large task of `formal/clm_port_arb.sby` took 190 s in the last `.ci/run` but 519 s on a more loaded machine, against the 900 s limit of `formal/run.sh`. |
