@@ -1528,6 +1528,17 @@ class clm_tb_scoreboard;
     return "";
   endfunction
 
+  // a later access of the line bounds the dropped read's memory read
+  function bit drop_bounded(clm_tb_drop_read drop, addr_t dev);
+    if (host_claims.exists(dev))
+      foreach (host_claims[dev][c])
+      if (host_claims[dev][c].req != null && drop_follows(drop, host_claims[dev][c].req)) return 1;
+    if (host_writes.exists(dev))
+      foreach (host_writes[dev][w])
+      if (host_writes[dev][w].req != null && drop_follows(drop, host_writes[dev][w].req)) return 1;
+    return 0;
+  endfunction
+
   // The earliest memory read of a device line that a dropped read could have issued through entry
   // v: after its AR handshake, complete at memory by the completion of HOST_DOWN, not after the
   // release that ended v, and in admission order.
@@ -1654,6 +1665,7 @@ class clm_tb_scoreboard;
       if (best[i] == null) continue;
       if (best_spare[i] != null) give_up(best[i], best_spare[i]);
       if (best[i].log != null) best[i].log.optional = 1;
+      if (drop_bounded(drop, best[i].dev_line)) tally("host_down.read_ordered");
       claim(best[i], req);
       tally("host_down.read_absorbed");
     end
