@@ -368,8 +368,9 @@ reports each point as hit or missed, and a missed point fails the target.
      - ``map_update``, ``commands``
    * - Host-down
      - ``host_down.with_traffic``, ``host_down.request_dropped``,
-       ``host_down.complete``
-     - ``owner_down``, ``commands``
+       ``host_down.complete``, ``host_down.stop_seen_ready``,
+       ``host_down.read_ordered``
+     - ``owner_down``, ``commands``, ``hostdown_queue_full``, ``churn``
    * - Errors and log
      - ``read.isolation``, ``write.isolation``, ``read.poison``,
        ``read.memory_error``, ``write.memory_error``, ``zero_fill.error``,
