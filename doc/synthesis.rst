@@ -83,7 +83,7 @@ in ps, and the cell area leaves out the macros.
 Build      Target                  Commit   Cells      Flops    Macros  Cell area  Worst setup   Register to register
                                                                         (um2)      slack         slack
 =========  ======================  =======  =========  =======  ======  =========  ============  ====================
-small      ``make synth-small``    3cbf750  666,267    90,030   111     86,852     131.4         763.7
+small      ``make synth-small``    972ff86  665,538    91,509   111     87,574     287.4         876.2
 large      ``make synth-large``    8cf616f  3,806,676  378,418  426     464,486    276.4         501.9
 =========  ======================  =======  =========  =======  ======  =========  ============  ====================
 
@@ -96,37 +96,37 @@ large build's. Per unit:
 ===========================  ============  ===========  ===========  ============  ===========  ===========
 Unit                         Small copies  Small cells  Small flops  Large copies  Large cells  Large flops
 ===========================  ============  ===========  ===========  ============  ===========  ===========
-``clm_host_port``            4             457,873      62,880       16            2,740,000    272,272
-``clm_mem_port``             2             141,739      17,276       8             599,704      72,816
+``clm_host_port``            4             448,682      63,992       16            2,740,000    272,272
+``clm_mem_port``             2             142,184      17,276       8             599,704      72,816
 ``clm_ret_xbar``             1             4,914        24           1             134,370      320
-``clm_qos``                  1             6,965        524          1             114,052      6,088
-``clm_pull_net``             1             9,511        1,172        1             110,602      4,784
-``clm_mgmt``                 1             40,925       7,543        1             95,446       20,363
-``clm_maint``                1             3,745        582          1             10,903       1,668
-``clm_extent_map``           1             579          29           1             1,399        107
+``clm_qos``                  1             11,157       820          1             114,052      6,088
+``clm_pull_net``             1             9,637        1,172        1             110,602      4,784
+``clm_mgmt``                 1             44,594       7,575        1             95,446       20,363
+``clm_maint``                1             3,736        582          1             10,903       1,668
+``clm_extent_map``           1             618          68           1             1,399        107
 ``clm_pmc`` (own cells)      1             16           0            1             200          0
 ===========================  ============  ===========  ===========  ============  ===========  ===========
 
-The large build's host port (``make synth-large-clm_host_port``) has 171,250
-cells, 17,017 flops, 21 macros and 20,936 um2 of cell area. Its worst path
-inside the unit runs from the request stage's write input register
-(``u_req/u_write_in``) to the decode's line offset
-(``u_decode/stage2_line_offset_r``), with 1,041.2 ps of slack. Its ports are
+The large build's host port (``make synth-large-clm_host_port``, commit
+972ff86) has 173,790 cells, 17,161 flops, 21 macros and 21,409 um2 of cell
+area. Its worst path inside the unit runs from the request stage's write input
+register (``u_req/u_write_in``) to the decode's interleave ways
+(``u_decode/stage2_ways_log_r``), with 1,193.0 ps of slack. Its ports are
 timed with the top level.
 
 ==========================================  =======  =====  ======  ===============
 Block of ``clm_host_port``, large build     Cells    Flops  Macros  Cell area (um2)
 ==========================================  =======  =====  ======  ===============
-``u_lists``                                 80,862   4,497  2       8,968
-``u_wr``                                    38,590   5,844  9       5,210
-``u_rd``                                    32,070   5,050  8       4,390
-``u_req``                                   9,642    1,209  0       1,227
-``u_decode``                                7,973    241    0       892
-``clm_host_port`` (own cells)               2,113    176    2       249
+``u_lists``                                 82,627   4,497  2       9,223
+``u_wr``                                    38,347   5,908  9       5,241
+``u_rd``                                    32,533   5,130  8       4,492
+``u_req``                                   9,582    1,209  0       1,229
+``u_decode``                                8,534    241    0       971
+``clm_host_port`` (own cells)               2,167    176    2       253
 ==========================================  =======  =====  ======  ===============
 
-``make synth-small`` took 81 minutes, 67 of them in Yosys (2.0 GB peak), on a
-machine shared with other jobs. ABC maps every instance of a unit again, so
+``make synth-small`` took 57 minutes, 56 of them in Yosys (2.1 GB peak), on a
+machine shared with layout runs. ABC maps every instance of a unit again, so
 the four host ports take most of that time. In ``make synth-large`` the host
 port took 29 minutes, QoS 17, management 11 and the memory port 6, and the
 top-level timing run 12 minutes (4.1 GB).
@@ -135,9 +135,9 @@ Worst paths
 -----------
 
 These runs time the whole design, so a path that crosses a unit boundary is
-timed in full. In the small build the worst path runs from a host's BREADY
-input (``i_h_bready``) into the write side's ID order
-(``g_host[*].u_host_port/u_wr/u_order/tail_r``), most of it in the 1,875 ps
+timed in full. In the small build the worst path runs from a host's RREADY
+input (``i_h_rready``) into the read side's ID order
+(``g_host[*].u_host_port/u_rd/u_order/o_head``), most of it in the 1,875 ps
 input delay. In the large build it runs from a host's RREADY input
 (``i_h_rready``) to the host port's timing model. In both builds the worst
 path between registers starts at the maintenance engine's zero-fill queue head
@@ -276,13 +276,9 @@ equivalence runs in its own Yosys process, four at a time, which keeps each
 process small (0.46 GB for the largest module, measured by hand). The memory
 of the Icarus and Yosys runs is not measured by the target.
 
-The figures below are from ``make gates`` on the netlist of commit 0de7e0e
-(661,870 cells in 53 modules), on eight shared cores. The first three checks
-passed. The smoke test did not finish, because the kernel stopped Verilator for
-lack of memory after 552 s, while two layout runs and a second Verilator build
-(the deliberate test bug below) were running on the same machine. The last
-smoke test that passed on a netlist was on the netlist of commit 3cbf750, with
-2,576 cycles.
+The figures below are from ``make gates`` on the netlist of commit 972ff86
+(665,538 cells in 54 modules), on eight cores shared with layout runs. Every
+check passed, and the smoke test ran 2,580 cycles.
 
 .. list-table:: ``make gates`` on the small build
    :header-rows: 1
@@ -293,20 +289,20 @@ smoke test that passed on a netlist was on the netlist of commit 3cbf750, with
      - Largest process
    * - Reset from X
      - pass
-     - 236 s
+     - 206 s
      - not measured
    * - Cell functions
      - pass (72 cells)
      - 24 s
      - not measured
    * - Equivalence
-     - pass (53 of 53 modules)
-     - 328 s
+     - pass (54 of 54 modules)
+     - 711 s
      - not measured
    * - Smoke, Verilator
-     - stopped for memory
-     - 552 s
-     - 5.2 GB when stopped
+     - pass
+     - 551 s to Verilate, 457 s to compile, 13 s to run
+     - 5.2 GB (Verilator)
 
 A copy of the reset testbench with no reset cycles fails in every cycle (the
 host port READY and VALID outputs, the memory port VALID outputs and IRQ are

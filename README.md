@@ -146,24 +146,25 @@ count to the taken arm of an `if` whose body is a `return`, so
 `scripts/coverage.py` leaves out those five arms and names each one in its
 report. Every unit is at or above 90% of lines and of branches.
 
-Both builds met 320 MHz at the slow corner in their last whole-design
-synthesis, with no failing endpoint: the small build (`make synth-small`,
-commit 3cbf750) with 666,267 cells and 131.4 ps of slack under the layout's
-port delays, and the large build (`make synth-large`, commit 8cf616f) with
-3,806,676 cells and 276.4 ps. Neither has been run since the timing changes
-to QoS, the host port and the memory port. Against the per-unit port budgets
-of the layout, QoS keeps 198.7 ps, the memory port 208.1 ps, and the host
-port's read and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits
-9ab7fb0, 7f3ea14 and e771cd4). Details are in
-[Colima-PMC synthesis and timing](doc/synthesis.rst).
+Both builds met 320 MHz at the slow corner, with no failing endpoint. The
+small build (`make synth-small`, commit 972ff86) has 665,538 cells and 287.4
+ps of slack under the layout's port delays, 876.2 ps between registers. The
+large build's last top-level run (`make synth-large`, commit 8cf616f) had
+3,806,676 cells and 276.4 ps. Its host port, synthesized alone at commit
+972ff86 (`make synth-large-clm_host_port`), has 173,790 cells and 1,193.0 ps
+inside the unit. Against the per-unit port budgets of the layout, QoS keeps
+198.7 ps, the memory port 208.1 ps, and the host port's read and write paths
+225.0 ps and 528.9 ps (`make synth-unit`, commits 9ab7fb0, 7f3ea14 and
+e771cd4). The RTL has not changed since commit 972ff86, and the small
+build's netlist timed under the current constraints gives the same figures.
+Details are in [Colima-PMC synthesis and timing](doc/synthesis.rst).
 
-`make gates` on the small build's netlist of commit 0de7e0e (661,870 cells)
-passed the reset check (the netlist leaves reset from X with every control
-output known, Icarus with the platform's cell models), the cell model check,
-and the equivalence of the expanded copy with the netlist (53 of 53 modules,
-ABC `dsec` or `cec`). The `smoke` test on the copy did not finish, because
-Verilator was stopped for memory beside layout runs. It last passed on the
-netlist of commit 3cbf750 (2,576 cycles).
+`make gates` passed on the small build's netlist of commit 972ff86 (665,538
+cells): the netlist leaves reset from X with every control output known
+(Icarus with the platform's cell models), the cell models match the
+libraries, the copy with every cell written as its function is equivalent to
+the netlist (54 of 54 modules, ABC `dsec` or `cec`), and the `smoke` test
+passes on that copy (2,580 cycles).
 
 Layout (`make pnr-<unit>`, ASAP7, 3,125 ps, slow and fast corners) runs unit
 by unit from one configuration and one SDC, as
@@ -192,7 +193,6 @@ The other ten units have not been laid out under these constraints.
 | Thin margins in the release tests | The large build's `release_load` keeps 81.6% and `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Whole-design timing not on the current RTL | The small build's timing is of commit 3cbf750 and the large build's top-level run of commit 8cf616f, both before the timing changes to QoS, the host port and the memory port. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
-| Gate-level smoke test not passed on a recent netlist | On the netlist of commit 0de7e0e `make gates` passed the reset check and the equivalence of all 53 modules, but Verilator was stopped for memory beside layout runs, so the smoke test last passed on the netlist of commit 3cbf750. |
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
