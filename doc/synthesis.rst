@@ -84,24 +84,22 @@ Build      Target                  Commit   Cells      Flops    Macros  Cell are
                                                                         (um2)      slack         slack
 =========  ======================  =======  =========  =======  ======  =========  ============  ====================
 small      ``make synth-small``    972ff86  665,538    91,509   111     87,574     287.4         876.2
-large      ``make synth-large``    8cf616f  3,806,676  378,418  426     464,486    276.4         501.9
+large      ``make synth-large``    972ff86  3,906,277  382,575  426     478,881    235.9         608.5
 =========  ======================  =======  =========  =======  ======  =========  ============  ====================
 
 The small build's macros are one ``fakeram7_2048x39``, eight
 ``fakeram7_256x32``, 16 ``fakeregfile_128x64`` and 86 ``fakeregfile_64x64``.
-The small build's RTL precedes the changes under Unit port budgets below. Its
-form of QoS came to 80,813 cells at full size, against the 114,052 of the
-large build's. Per unit:
+Per unit:
 
 ===========================  ============  ===========  ===========  ============  ===========  ===========
 Unit                         Small copies  Small cells  Small flops  Large copies  Large cells  Large flops
 ===========================  ============  ===========  ===========  ============  ===========  ===========
-``clm_host_port``            4             448,682      63,992       16            2,740,000    272,272
-``clm_mem_port``             2             142,184      17,276       8             599,704      72,816
+``clm_host_port``            4             448,682      63,992       16            2,780,640    274,576
+``clm_mem_port``             2             142,184      17,276       8             613,176      72,816
 ``clm_ret_xbar``             1             4,914        24           1             134,370      320
-``clm_qos``                  1             11,157       820          1             114,052      6,088
+``clm_qos``                  1             11,157       820          1             149,133      7,912
 ``clm_pull_net``             1             9,637        1,172        1             110,602      4,784
-``clm_mgmt``                 1             44,594       7,575        1             95,446       20,363
+``clm_mgmt``                 1             44,594       7,575        1             105,854      20,392
 ``clm_maint``                1             3,736        582          1             10,903       1,668
 ``clm_extent_map``           1             618          68           1             1,399        107
 ``clm_pmc`` (own cells)      1             16           0            1             200          0
@@ -127,9 +125,9 @@ Block of ``clm_host_port``, large build     Cells    Flops  Macros  Cell area (u
 
 ``make synth-small`` took 57 minutes, 56 of them in Yosys (2.1 GB peak), on a
 machine shared with layout runs. ABC maps every instance of a unit again, so
-the four host ports take most of that time. In ``make synth-large`` the host
-port took 29 minutes, QoS 17, management 11 and the memory port 6, and the
-top-level timing run 12 minutes (4.1 GB).
+the four host ports take most of that time. In ``make synth-large`` Yosys
+took 28 minutes on the host port, 24 on QoS, 7 on management and 6 on the
+memory port.
 
 Worst paths
 -----------
@@ -143,9 +141,7 @@ input delay. In the large build it runs from a host's RREADY input
 path between registers starts at the maintenance engine's zero-fill queue head
 (``u_maint/head_r``) and passes the port arbiter's grant and the tracker's
 allocation and hazard check to the tracker's issue flags
-(``g_port[*].u_mem_port/u_tracker/issued_r``). The large build's return grant
-reaches the tracker's epoch counts (``u_return/o_ret_req`` to
-``u_tracker/epoch_cnt_r``) with 557.9 ps of slack.
+(``g_port[*].u_mem_port/u_tracker/issued_r``).
 
 Unit port budgets
 -----------------

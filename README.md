@@ -149,14 +149,16 @@ report. Every unit is at or above 90% of lines and of branches.
 Both builds met 320 MHz at the slow corner, with no failing endpoint. The
 small build (`make synth-small`, commit 972ff86) has 665,538 cells and 287.4
 ps of slack under the layout's port delays, 876.2 ps between registers. The
-large build's last top-level run (`make synth-large`, commit 8cf616f) had
-3,806,676 cells and 276.4 ps. Its host port, synthesized alone at commit
-972ff86 (`make synth-large-clm_host_port`), has 173,790 cells and 1,193.0 ps
-inside the unit. Against the per-unit port budgets of the layout, QoS keeps
-198.7 ps, the memory port 208.1 ps, and the host port's read and write paths
-225.0 ps and 528.9 ps (`make synth-unit`, commits 9ab7fb0, 7f3ea14 and
-e771cd4). The RTL has not changed since commit 972ff86, and the small
-build's netlist timed under the current constraints gives the same figures.
+large build (`make synth-large`, commit 972ff86) has 3,906,277 cells and 235.9
+ps, 608.5 ps between registers, and its host port, synthesized alone, 173,790
+cells and 1,193.0 ps inside the unit. Against the per-unit port budgets of the
+layout, QoS keeps 198.7 ps, the memory port 208.1 ps, and the host port's read
+and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits 9ab7fb0,
+7f3ea14 and e771cd4). The RTL has not changed since commit 972ff86. The
+constraints have changed since only in the input minimum delay and the clock
+of feed-through paths, which leave setup on ideal clocks as it was, and the
+small build's netlist timed under the current constraints gives the same
+slack.
 Details are in [Colima-PMC synthesis and timing](doc/synthesis.rst).
 
 `make gates` passed on the small build's netlist of commit 972ff86 (665,538
@@ -189,9 +191,7 @@ The other ten units have not been laid out under these constraints.
 | Layout incomplete | Under the constraints of commit 0de7e0e only `clm_host_order` has passed, three units stopped in detailed routing for the build machine's memory, and ten have not been laid out, see [Colima-PMC layout](doc/layout.rst). |
 | QoS misses in clock tree synthesis | With the shallower arbiter, `clm_qos` at two ports is -56.6 ps at WC after placement on an ideal clock and -219.7 ps at `o_alloc` during clock tree repair, so the arbiter's output path or the choice of the reference register must change. |
 | Reference register for port delays | Port delays follow the first register by name, so a unit whose tree reaches that register early or late against its other registers is timed off by that skew. |
-| Host port not timed whole | Every unit and block meets its budget in `make synth-unit`, but the whole host port has not been timed alone since its read path changed. |
 | Thin margins in the release tests | The large build's `release_load` keeps 81.6% and `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
-| Whole-design timing not on the current RTL | The small build's timing is of commit 3cbf750 and the large build's top-level run of commit 8cf616f, both before the timing changes to QoS, the host port and the memory port. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
