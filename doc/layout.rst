@@ -197,34 +197,38 @@ Results
 -------
 
 The figures are those of ``make pnr-<unit>``, printed by
-``scripts/pnr_report.py`` with the commit of the run. Cells exclude fillers,
-tap cells and end caps, and slack is in ps. The report also gives the cell and
-macro area, the run time and the peak memory. Runs under the constraints
-before commit 0de7e0e are void and are not listed.
+``scripts/pnr_report.py``, with the commit of the run. A unit laid out under
+earlier constraints whose RTL has not changed since was timed again under the
+current ones with ``make pnr-retime-<unit>``, and its figures are those of
+that run. The earlier constraints differ in the input minimum delay (0 ps
+before commit e5059db) and the clock of the feedthrough paths (``clk`` before
+commit 5a4ecde). Cells exclude fillers, tap cells and end caps, and slack is in
+ps. The report also gives the cell and macro area, the run time and the peak
+memory.
 
 .. csv-table::
-   :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Commit
+   :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Laid out at
 
-   ``clm_maint``, large build, , , , , not yet laid out under the current constraints,
-   ``clm_qos``, "16 hosts, 2 memory ports", , "-56.6 at WC after placement, -219.7 in clock tree repair", , , "no final figures, stopped in clock tree synthesis", 576ec7d
+   ``clm_maint``, large build, "11,021", 314.3 / 792.5, 82.2 / 15.6, "0, 0", pass, "972ff86, timed again"
+   ``clm_qos``, "16 hosts, 2 memory ports", , "-56.6 at WC after placement, +8.6 after clock tree repair", , , no final figures yet,
    ``clm_mgmt``, small build, , , , , not yet laid out under the current constraints,
-   ``clm_ret_xbar``, small build, , , , , not yet laid out under the current constraints,
-   ``clm_pull_net``, small build, , , , , not yet laid out under the current constraints,
-   ``clm_extent_map``, large build, , +107.0 at WC after global routing, , , "no final figures, detailed routing stopped twice for memory", 0de7e0e
-   ``clm_tracker``, ``NUM_HOSTS`` 16, , +34.4 at WC after global routing, , "7,367 after the first pass", "no final figures, detailed routing stopped at 10.5 GB", 0de7e0e
-   ``clm_mem_port_wr``, ``DEV_AW`` 42, , , , , not yet laid out under the current constraints,
-   ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, , +21.5 at WC after global routing, , "3,166 after the first pass", "no final figures, detailed routing stopped at 10.5 GB", 0de7e0e
+   ``clm_ret_xbar``, small build, "7,721", 460.6 / 834.9, 58.4 / 18.6, "0, 0", pass, 5a4ecde
+   ``clm_pull_net``, small build, , , , , no final figures yet,
+   ``clm_extent_map``, large build, , , , , not yet laid out under the current constraints,
+   ``clm_tracker``, ``NUM_HOSTS`` 16, , , , , not yet laid out under the current constraints,
+   ``clm_mem_port_wr``, ``DEV_AW`` 42, , , , , no final figures yet,
+   ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, , , , , not yet laid out under the current constraints,
    ``clm_host_rd``, large build, , , , , not yet laid out under the current constraints,
    ``clm_host_wr``, ``NUM_PORTS`` 8, , , , , not yet laid out under the current constraints,
-   ``clm_host_order``, large build, "6,759", 253.8 / 720.0, 44.4 / 19.4, "0, 0", pass, 0de7e0e
-   ``clm_host_req``, large build, , , , , not yet laid out under the current constraints,
-   ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, , , , , not yet laid out under the current constraints,
+   ``clm_host_order``, large build, "6,759", 253.8 / 720.0, 74.4 / 19.4, "0, 0", pass, "0de7e0e, timed again"
+   ``clm_host_req``, large build, "9,425", 80.5 / 690.2, 53.0 / 23.0, "0, 0", pass, 5a4ecde
+   ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, "8,543", 45.9 / 672.6, 67.4 / 20.6, "0, 0", pass, "972ff86, timed again"
    ``clm_host_lists``, "``NUM_PORTS`` 2, ``DEV_AW`` 42", , , , , not yet laid out under the current constraints,
 
-Setup slack after global routing is the flow's own, on estimated wires, with
-hold met at both corners. A detailed route that was stopped for the build
-machine's memory gives no final figures and counts as no attempt. The other
-units have not yet been laid out under the current constraints.
+Under the constraints of commit 0de7e0e the extent map, the tracker and the
+return path reached global routing with setup met (+107.0, +34.4 and +21.5 ps
+at WC), and their detailed routes were stopped for the build machine's
+memory. A run stopped that way counts as no attempt.
 
 The request lists come to 79,765 cells with eight memory ports, past what one
 flow run holds on the build machine, so they are laid out with two, each

@@ -170,35 +170,44 @@ passes on that copy (2,580 cycles).
 
 Layout (`make pnr-<unit>`, ASAP7, 3,125 ps, slow and fast corners) runs unit
 by unit from one configuration and one SDC, as
-[Colima-PMC layout](doc/layout.rst) explains. The constraints of commit
-0de7e0e take every port delay from the clock pin of one of the unit's own
-registers and void the earlier runs. Under them, slack in ps:
+[Colima-PMC layout](doc/layout.rst) explains. Every port delay is taken from
+the clock pin of one of the unit's own registers (commit 0de7e0e), inputs have
+a minimum delay of 30 ps (commit e5059db), and feed-through paths are timed on
+a virtual clock (commit 5a4ecde). The RTL of the units below has not changed
+since commit 0de7e0e. A unit laid out before the last constraint change was
+timed again on its routed database under the current constraints
+(`make pnr-retime-<unit>`), and the table gives those figures. Slack in ps:
 
-| Unit | Size, commit | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
-|---|---|---|---|---|---|---|
-| `clm_host_order` | large build, 0de7e0e | 6,759 | 253.8 / 720.0 | 44.4 / 19.4 | 0, 0 | pass |
-| `clm_extent_map` | large build, 0de7e0e | | +107.0 at WC after global routing | met after global routing | | no final figures, detailed routing stopped for memory |
-| `clm_tracker` | `NUM_HOSTS` 16, 0de7e0e | | +34.4 at WC after global routing | met after global routing | 7,367 after the first pass | no final figures, detailed routing stopped at 10.5 GB |
-| `clm_mem_port_ret` | `NUM_HOSTS` 16, 0de7e0e | | +21.5 at WC after global routing | met after global routing | 3,166 after the first pass | no final figures, detailed routing stopped at 10.5 GB |
-| `clm_qos` | 16 hosts, 2 ports, 576ec7d | | -56.6 at WC after placement, -219.7 in clock tree repair | | | no final figures, run stopped in clock tree synthesis |
+| Unit | Size | Laid out at | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
+|---|---|---|---|---|---|---|---|
+| `clm_maint` | large build | 972ff86, timed again | 11,021 | 314.3 / 792.5 | 82.2 / 15.6 | 0, 0 | pass |
+| `clm_ret_xbar` | small build | 5a4ecde | 7,721 | 460.6 / 834.9 | 58.4 / 18.6 | 0, 0 | pass |
+| `clm_host_order` | large build | 0de7e0e, timed again | 6,759 | 253.8 / 720.0 | 74.4 / 19.4 | 0, 0 | pass |
+| `clm_host_req` | large build | 5a4ecde | 9,425 | 80.5 / 690.2 | 53.0 / 23.0 | 0, 0 | pass |
+| `clm_host_decode` | `FMAP_ENTRIES` 2048 | 972ff86, timed again | 8,543 | 45.9 / 672.6 | 67.4 / 20.6 | 0, 0 | pass |
 
-The other ten units have not been laid out under these constraints.
+The other ten units have no final figures under these constraints. QoS,
+the memory port's write path and the pull network were still being laid out
+when these figures were recorded, and management, the extent map, the
+tracker, the return path and the host port's read path, write path and
+request lists have not been laid out under them.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the constraints of commit 0de7e0e only `clm_host_order` has passed, three units stopped in detailed routing for the build machine's memory, and ten have not been laid out, see [Colima-PMC layout](doc/layout.rst). |
-| QoS misses in clock tree synthesis | With the shallower arbiter, `clm_qos` at two ports is -56.6 ps at WC after placement on an ideal clock and -219.7 ps at `o_alloc` during clock tree repair, so the arbiter's output path or the choice of the reference register must change. |
-| Reference register for port delays | Port delays follow the first register by name, so a unit whose tree reaches that register early or late against its other registers is timed off by that skew. |
+| Layout incomplete | Five units pass `make pnr` under the current constraints and ten have no final figures yet, see the table above and [Colima-PMC layout](doc/layout.rst). |
+| QoS at two ports starts clock tree repair negative | On an ideal clock `clm_qos` at two ports is -56.6 ps at WC after placement (`i_zero_valid` to `o_alloc`, within the cycle). Timed on the feed-through clock, clock tree repair took it to +8.6 ps. It has no final figures yet. |
+| Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. |
 | Thin margins in the release tests | The large build's `release_load` keeps 81.6% and `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | Scoreboard limits after HOST_DOWN | The testbench sees the start of HOST_DOWN only at a withdrawn R or B, a burst cut short or a ready held low with room in its input register, so for a busy or capped host it passes any R, B or ready that follows the usual rules until the command's response is read. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
+| Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count. The tracker reached 9.7 GB and the return path 9.8 GB in the first pass, past what the build machine holds beside other runs. The return path carries 2,432 `i_entry` pins it never reads, which set its 150 um die. |
 | CI time | The last `.ci/run` took 2,860 s (48 minutes) against an aim of half an hour, on a machine shared with layout runs, most of it in the large build's testbench built with coverage. |
-| Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts come to 1,146 lines, most of them checks that fail on a missing file, section or line. |
+| Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`scripts/` and `syn/sta.tcl`) come to 1,171 lines, most of them checks that fail on a missing file, section or line. |
 | Port arbiter proof near its time-out | The large task of `formal/clm_port_arb.sby` took 190 s in the last `.ci/run` but 519 s on a more loaded machine, against the 900 s limit of `formal/run.sh`. |
 
 Release 1.0 is not marked. A release passes `make pnr`, and the layout above
