@@ -196,16 +196,25 @@ The RTL keeps these paths short in the following ways.
   behind the reorder buffer, selected by eight registered copies of the output
   select, one for each 64 lanes.
 
-The host port has not been timed alone since its read path
-(commit 0e43ac9) and decode (commit 2401608) changed, so its slack on the
-current RTL is not known.
+The host port is timed whole in ``make synth-large``, its inside on its own
+netlist and its ports through its timing model at the top level (commit
+972ff86, figures under Results).
 
 Reports
 -------
 
 Each run writes its reports under ``<build folder>/syn/<build>/reports``.
 
-===========================  ========================================================
+===========================  ===============================================================
+Report                       Contents
+===========================  ===============================================================
+``synth_units.txt``          cells, flops, macros and cell area per unit
+``synth_paths.txt``          the worst path of each of the 20 worst endpoints
+``synth_reg_paths.txt``      the same between registers
+``synth_setup.txt``          the findings of ``check_setup``, empty when clean
+``synth_slack.txt``          worst slack, failing endpoints and the run's status
+===========================  ===============================================================
+
 Gate-level checks
 -----------------
 
