@@ -210,13 +210,13 @@ memory.
    :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Laid out at
 
    ``clm_maint``, large build, "11,021", 314.3 / 792.5, 82.2 / 15.6, "0, 0", pass, "972ff86, timed again"
-   ``clm_qos``, "16 hosts, 2 memory ports", , "-56.6 at WC after placement, +8.6 after clock tree repair", , , no final figures yet,
+   ``clm_qos``, "16 hosts, 2 memory ports", , "-56.6 at WC after placement, +8.6 after clock tree repair, -45.4 after global routing", , , "no final figures, stopped in global-route repair at -13.1", 5a4ecde
    ``clm_mgmt``, small build, , , , , not yet laid out under the current constraints,
    ``clm_ret_xbar``, small build, "7,721", 460.6 / 834.9, 58.4 / 18.6, "0, 0", pass, 5a4ecde
-   ``clm_pull_net``, small build, , , , , no final figures yet,
+   ``clm_pull_net``, small build, , , , , "no final figures, stopped in placement", 5a4ecde
    ``clm_extent_map``, large build, , , , , not yet laid out under the current constraints,
    ``clm_tracker``, ``NUM_HOSTS`` 16, , , , , not yet laid out under the current constraints,
-   ``clm_mem_port_wr``, ``DEV_AW`` 42, , , , , no final figures yet,
+   ``clm_mem_port_wr``, ``DEV_AW`` 42, , , , "1,514 at 60% of the first pass", "no final figures, stopped in detailed routing", 5a4ecde
    ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, , , , , not yet laid out under the current constraints,
    ``clm_host_rd``, large build, , , , , not yet laid out under the current constraints,
    ``clm_host_wr``, ``NUM_PORTS`` 8, , , , , not yet laid out under the current constraints,

@@ -186,18 +186,20 @@ timed again on its routed database under the current constraints
 | `clm_host_req` | large build | 5a4ecde | 9,425 | 80.5 / 690.2 | 53.0 / 23.0 | 0, 0 | pass |
 | `clm_host_decode` | `FMAP_ENTRIES` 2048 | 972ff86, timed again | 8,543 | 45.9 / 672.6 | 67.4 / 20.6 | 0, 0 | pass |
 
-The other ten units have no final figures under these constraints. QoS,
-the memory port's write path and the pull network were still being laid out
-when these figures were recorded, and management, the extent map, the
-tracker, the return path and the host port's read path, write path and
-request lists have not been laid out under them.
+The other ten units have no final figures under these constraints. The runs
+of QoS, the memory port's write path and the pull network were stopped
+unfinished, and management, the extent map, the tracker, the return path and
+the host port's read path, write path and request lists have not been laid
+out under them. QoS at two ports was -56.6 ps at WC after placement, +8.6 ps
+after clock tree repair and -45.4 ps after global routing, where repair had
+reached -13.1 ps at `o_alloc` when the run was stopped.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Layout incomplete | Five units pass `make pnr` under the current constraints and ten have no final figures yet, see the table above and [Colima-PMC layout](doc/layout.rst). |
-| QoS at two ports starts clock tree repair negative | On an ideal clock `clm_qos` at two ports is -56.6 ps at WC after placement (`i_zero_valid` to `o_alloc`, within the cycle). Timed on the feed-through clock, clock tree repair took it to +8.6 ps. It has no final figures yet. |
+| QoS misses setup at two ports | `clm_qos` at two ports is -56.6 ps at WC after placement and -45.4 ps after global routing (`i_zero_valid` to `o_alloc` and `o_adm_valid`, within the cycle), and global-route repair had reached -13.1 ps when the run was stopped. A run of the ranked arbiter (branch `qos-ranked-arbiter`, not merged) was -41.2 ps after placement. |
 | Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. |
 | Thin margins in the release tests | The large build's `release_load` keeps 81.6% and `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
