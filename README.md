@@ -111,8 +111,8 @@ platform, `make gates` needs Icarus Verilog and Yosys with `yosys-abc`, and
 
 ## Results
 
-The figures below come from one `.ci/run` on a clean clone of commit 7e62a89,
-seed 1, both builds, on the 8-core build machine while layout runs shared it.
+The figures below come from one `.ci/run` on a clean clone of commit 7352592,
+seed 1, both builds, on the 8-core build machine.
 
 | Target | Requirement | Large build | Small build | Test |
 |---|---|---|---|---|
@@ -134,7 +134,7 @@ passing, with no known-issue row.
 |---|---|---|---|
 | Line coverage of `rtl/`, unit and top-level tests of both builds | 90% | 1,297 of 1,297 points (100%) | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 668 of 670 points (99.7%) | `make coverage` |
-| Test plan cover points | every point hit | 146 of 146 | `make coverage` |
+| Test plan cover points | every point hit | 148 of 148 | `make coverage` |
 | Formal proofs | every task passes | 23 of 23 tasks | `make formal` |
 | Deliberate test bugs | every enabled row killed, at most two waived | 28 killed, 2 survivors waived (m06, m15) | `make mutants` |
 | No latch, loop, undriven or multiply driven net | none | none in either build | `make elab` |
@@ -208,7 +208,7 @@ reached -13.1 ps at `o_alloc` when the run was stopped.
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | Scoreboard limits after HOST_DOWN | The testbench sees the start of HOST_DOWN only at a withdrawn R or B, a burst cut short or a ready held low with room in its input register, so for a busy or capped host it passes any R, B or ready that follows the usual rules until the command's response is read. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
 | Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count. The tracker reached 9.7 GB and the return path 9.8 GB in the first pass, past what the build machine holds beside other runs. The return path carries 2,432 `i_entry` pins it never reads, which set its 150 um die. |
-| CI time | The last `.ci/run` took 2,860 s (48 minutes) against an aim of half an hour, on a machine shared with layout runs, most of it in the large build's testbench built with coverage. |
+| CI time | The last `.ci/run` took 1,578 s (26 minutes), within the half-hour aim, with lint, test and elab over their ten-minute aim. On the same machine shared with layout runs an earlier run took 2,562 s and four rows passed their wall-clock time-outs, since raised to about three times their loaded run time. |
 | Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`scripts/` and `syn/sta.tcl`) come to 1,171 lines, most of them checks that fail on a missing file, section or line. |
 | Port arbiter proof near its time-out | The large task of `formal/clm_port_arb.sby` took 190 s in the last `.ci/run` but 519 s on a more loaded machine, against the 900 s limit of `formal/run.sh`. |
 
