@@ -337,8 +337,9 @@ def run(args):
             failed = True
         elif row["id"] in waived:
             note = "waiver no longer needed"
-        if status == "line-gone" and moved_to(row):
-            note = "text found on line " + ", ".join(moved_to(row)) + ", move the row to its statement"
+        moved = moved_to(row) if status == "line-gone" else []
+        if moved:
+            note = "text found on line " + ", ".join(moved) + ", move the row to its statement"
         elif status in ("line-gone", "did-not-build"):
             note = "remove this row from the table"
         elif status.endswith("no-result"):
