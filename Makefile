@@ -170,6 +170,7 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 # make pnr-retime-clm_host_order
 .PHONY: $(PNR_UNITS:%=pnr-retime-%)
 $(PNR_UNITS:%=pnr-retime-%): pnr-retime-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-retime: FLOW_HOME is not set" >&2; exit 1; }
 	$(ORFS) WORK_HOME=$(PNR_HOME)/$* SYNTH_TOP=$* SYNTH_PARAMS='$(PNR_PARAMS_$*)' \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr_retime.tcl RUN_LOG_NAME_STEM=6_retime run
 	python3 scripts/pnr_report.py $(PNR_HOME) $*
