@@ -298,7 +298,19 @@ module clm_mem_port
     if (b_take) b_error_r <= (i_bresp != RESP_OKAY);
   end
 
-  // read buffer and return
+  // read buffer and return, given only the entry fields it reads
+  ret_entry_t [TRK_ENTRIES-1:0] ret_entry;
+
+  always_comb begin
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      ret_entry[i].host  = entry[i].host;
+      ret_entry[i].epoch = entry[i].epoch;
+      ret_entry[i].tag   = entry[i].tag;
+      ret_entry[i].slot  = entry[i].slot;
+      ret_entry[i].level = entry[i].level;
+    end
+  end
+
   clm_mem_port_ret #(
       .NUM_HOSTS(NUM_HOSTS)
   ) u_return (
@@ -308,7 +320,7 @@ module clm_mem_port
       .i_fill_idx     (r_idx_r),
       .i_fill_error   (r_error_r),
       .i_fill_data    (r_data_r),
-      .i_entry        (entry),
+      .i_entry        (ret_entry),
       .o_free_valid   (ret_free_valid),
       .o_free_idx     (ret_free_idx),
       .o_free_host    (ret_free_host),
@@ -419,6 +431,10 @@ module clm_mem_port
   a_b_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> entry[b_idx_r].write)
   else $error("clm_mem_port: b for a read entry");
+  a_ret_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ret_free_valid |-> !entry[ret_free_idx].write)
+  else $error("clm_mem_port: read return for a write entry");
   a_out_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_out_r & wr_out_r) == '0)
   else $error("clm_mem_port: an id outstanding as a read and a write");

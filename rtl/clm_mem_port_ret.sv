@@ -12,12 +12,12 @@ module clm_mem_port_ret
     input logic                 i_fill_error,
     input logic [   DATA_W-1:0] i_fill_data,
 
-    // tracker entries
-    input  line_req_t [TRK_ENTRIES-1:0] i_entry,
-    output logic                        o_free_valid,
-    output logic      [  TRK_IDX_W-1:0] o_free_idx,
-    output logic      [     HOST_W-1:0] o_free_host,
-    output logic                        o_free_epoch,
+    // tracker entries, the fields read here
+    input  ret_entry_t [TRK_ENTRIES-1:0] i_entry,
+    output logic                         o_free_valid,
+    output logic       [  TRK_IDX_W-1:0] o_free_idx,
+    output logic       [     HOST_W-1:0] o_free_host,
+    output logic                         o_free_epoch,
 
     // return allocation
     output logic      [NUM_HOSTS-1:0] o_ret_req,
@@ -161,10 +161,10 @@ module clm_mem_port_ret
   a_fill_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_fill_valid |-> (32'(fill_host) < NUM_HOSTS));
+  // the popped entry's kind is checked in clm_mem_port, which has the whole entry
   a_pop_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_ret_gnt_valid |-> (i_ret_gnt_host == i_entry[pop_idx].host) &&
-                   !i_entry[pop_idx].write);
+                   i_ret_gnt_valid |-> (i_ret_gnt_host == i_entry[pop_idx].host));
 `endif
 
 endmodule

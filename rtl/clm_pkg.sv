@@ -207,6 +207,15 @@ package clm_pkg;
     logic [LEVEL_W-1:0] level;
   } line_req_t;
 
+  // the fields of one tracker entry that the return path reads
+  typedef struct packed {
+    logic [HOST_W-1:0]  host;
+    logic               epoch;
+    logic [TAG_W-1:0]   tag;
+    logic [SLOT_W-1:0]  slot;
+    logic [LEVEL_W-1:0] level;
+  } ret_entry_t;
+
   // one read line, memory port to host
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
