@@ -39,7 +39,7 @@ Unit                   Parameters                   Floorplan                   
                                                     macro rows                   ``fakeram7_2048x39`` macros
 ``clm_tracker``        ``NUM_HOSTS`` 16             40% utilization              memory port tracker
 ``clm_mem_port_wr``    ``DEV_AW`` 42                40% utilization              memory port write path
-``clm_mem_port_ret``   ``NUM_HOSTS`` 16             150 um die, 4,730 pins       memory port read buffer and return path
+``clm_mem_port_ret``   ``NUM_HOSTS`` 16             40% utilization              memory port read buffer and return path
 ``clm_host_rd``        large build                  40% utilization              host port read path with its ID chains and reorder buffer
 ``clm_host_wr``        ``NUM_PORTS`` 8              40% utilization              host port write path with its ID chains and write buffer
 ``clm_host_order``     large build                  40% utilization              ID chains of one direction (also inside the two above)
@@ -72,7 +72,7 @@ Block                  Cells after synthesis  Macros                     Commit
 =====================  =====================  =========================  =======
 ``clm_tracker``        26,898                 none                       8cf616f
 ``clm_mem_port_wr``    16,347                 none                       8cf616f
-``clm_mem_port_ret``   6,237                  8 ``fakeregfile_64x64``    8cf616f
+``clm_mem_port_ret``   8,065                  8 ``fakeregfile_64x64``    8cff70e
 ``clm_host_rd``        31,862                 8 ``fakeregfile_64x64``    711f5ae
 ``clm_host_wr``        38,233                 9 ``fakeregfile_64x64``    711f5ae
 ``clm_host_order``     5,658                  none                       711f5ae
@@ -81,9 +81,8 @@ Block                  Cells after synthesis  Macros                     Commit
 ``clm_host_lists``     79,765                 2 ``fakeregfile_128x64``   711f5ae
 =====================  =====================  =========================  =======
 
-The tracker and the return path have changed since commit 8cf616f (commit
-7f3ea14 adds the granted host and its list head's epoch to the ports between
-them).
+The tracker has changed since commit 8cf616f (commit 7f3ea14 adds the granted
+host and its list head's epoch to the ports between it and the return path).
 
 Constraints
 -----------
@@ -154,7 +153,7 @@ Setting                                            Value                        
 ``PLACE_DENSITY``                                  0.5
 ``UTILIZATION_clm_extent_map``                     55%                          a 389 um core, which leaves a 40 um channel
                                                                                 between the two macro rows (9 um at 65%)
-``PIN_DIE_<unit>``                                 100 to 150 um                units whose pins need more edge than their
+``PIN_DIE_<unit>``                                 100 to 130 um                units whose pins need more edge than their
                                                                                 cells need area
 ``MACRO_PLACE_HALO``                               2 um
 ``MACRO_PLACEMENT_TCL``, ``IO_CONSTRAINTS``        extent map only              see Extent map macros
@@ -166,7 +165,9 @@ Setting                                            Value                        
 
 A pin die is square and sized for the unit's pins, placed two tracks apart on
 M4 and M5 on all four sides, with a fifth of the edge left for corners and
-power straps. Its core lies 2 um inside the die.
+power straps. Its core lies 2 um inside the die. The return path, which takes
+only the tracker entry fields it reads since commit 8cff70e, has 2,303 pins.
+They need a 69 um die, and 40% utilization gives its cells an 88 um one.
 
 Extent map macros
 -----------------

@@ -50,9 +50,6 @@ PIN_DIE_clm_qos = 100
 PIN_DIE_clm_ret_xbar = 100
 PIN_DIE_clm_pull_net = 110
 PIN_DIE_clm_mgmt = 130
-# The memory port's return path has 4,730 pins, more than a 30% core around its macros has edge
-# for.
-PIN_DIE_clm_mem_port_ret = 150
 PIN_DIE = $(PIN_DIE_$(DESIGN_NAME))
 
 # The fakeram7 macros are nearly all of the extent map's area. At 55% the core is 389 um square,
