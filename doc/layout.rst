@@ -165,9 +165,9 @@ Setting                                            Value                        
 
 A pin die is square and sized for the unit's pins, placed two tracks apart on
 M4 and M5 on all four sides, with a fifth of the edge left for corners and
-power straps. Its core lies 2 um inside the die. The return path, which takes
-only the tracker entry fields it reads since commit 8cff70e, has 2,303 pins.
-They need a 69 um die, and 40% utilization gives its cells an 88 um one.
+power straps. Its core lies 2 um inside the die. The return path's 2,303 pins
+need a 69 um die, and 40% utilization gives its cells an 88 um one, so it has
+no pin die.
 
 Extent map macros
 -----------------
