@@ -569,15 +569,47 @@ near the cut-off meets is free.
 HOST_DOWN
 ~~~~~~~~~
 
-HOST_DOWN host=h takes effect at once, even while another operation for h is
-pending or running. The host port lowers AWREADY, WREADY and ARREADY, and stops
-returning R and B. Every request not yet admitted is dropped and never
-answered, a partly received write burst included. Lines already admitted run
-to completion at memory and their responses are discarded, so a write burst
-may reach memory in part. A piece whose admission has started is admitted
-whole. HOST_DOWN completes when the host holds no line and no tracker entry and
-every earlier operation for h has completed. The host stays down until HOST_UP,
-which restarts its port with no request in flight. Its extents stay mapped.
+HOST_DOWN host=h stops the host port of h in a fixed cycle after the executor
+takes the command from the command queue, as the table below gives (see also
+Executor timing). The stop does not depend on the state of the host. Requests
+in flight, a negative token bucket and a release pending for h do not delay
+it.
+
+From the cycle of the stop until HOST_UP the port holds AWREADY, WREADY and
+ARREADY low and RVALID and BVALID low. The last handshake of the host on every
+channel therefore falls in the cycle before the stop or earlier, an R or B
+that is waiting is withdrawn, and a read burst can end without RLAST. Every
+request not yet admitted is dropped and never answered, a partly received write
+burst included.
+
+From the cycle of the stop the arbiters of the memory ports start no piece of
+h. A piece whose first line was admitted before that cycle is admitted whole,
+one line a cycle, so each memory port admits at most four more lines of h.
+Lines already admitted run to completion at memory and their responses are
+discarded, so a write burst may reach memory in part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - A
+     - access phase of the CMD write of HOST_DOWN
+   * - T
+     - the executor takes the command, at the earliest A + 1
+   * - T + 2
+     - the port stops, and no piece of h starts at any memory port
+   * - T + 4
+     - the response is in the response FIFO
+   * - T + 5
+     - the last line of h is admitted at a memory port, at the latest
+
+Because the executor starts no command while the response FIFO is full, the
+stop has no bound while software leaves that FIFO full.
+
+HOST_DOWN completes when the host holds no line and no tracker entry and every
+earlier operation for h has completed. The host stays down until HOST_UP, which
+restarts its port with no request in flight. Its extents stay mapped.
 
 Commands against pending operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -637,12 +669,22 @@ from its input registers, in the cycle after it is taken. While the bucket is
 negative the port takes no request from its input registers and holds ARREADY
 and AWREADY low.
 
+A cap of 0 turns the bucket off. The bucket is then held full, charges are
+ignored and it is never negative. A cap of 0 set while the bucket is negative
+fills the bucket at once, whatever the debt, so from the cycle in which the new
+cap takes effect the bucket no longer holds ARREADY and AWREADY low and each
+follows the room in its input register. An input register that holds two
+requests has room from the cycle after the first of them is taken. A nonzero
+cap set later starts from a full bucket, and a change from one nonzero cap to
+another keeps the balance.
+
 The load level of a port is the number of load-level thresholds that its
 tracker entries in use plus its queued lines reach (0 to 3).
 
-The arbiters and token buckets apply the settings of a SET_QOS at most two
-cycles after the command completes. Pieces admitted in those cycles are judged
-by the previous settings.
+The arbiters and token buckets apply the settings of a SET_QOS that the
+executor takes in cycle T (see Executor timing) from cycle T + 4, and pieces
+admitted before cycle T + 3 are judged by the previous settings. The token
+bucket takes the new cap in cycle T + 4 exactly.
 
 Management
 ----------
@@ -655,6 +697,55 @@ and HOST_DOWN are slow: their response tells that the operation has started (or
 why not), and a completion record follows in the 8-entry completion FIFO when
 the operation finishes. The engine holds a finished operation while the
 completion FIFO is full.
+
+Executor timing
+~~~~~~~~~~~~~~~
+
+The executor takes the command at the head of the queue in a cycle in which it
+is idle, initialization has completed, the response FIFO is not full and no
+finished operation waits for it. A finished operation is taken ahead of a
+command whenever the completion FIFO has room. A command whose CMD write has
+its access phase in cycle A is taken in cycle A + 1 at the earliest. It is
+taken in A + 1 when in that cycle it is alone in the queue, the executor is
+idle, the response FIFO is not full and no finished operation is taken. Every
+cycle from A + 1 until the command is taken is one in which the executor is
+busy with a command ahead of it or with a finished operation, or waits because
+the response FIFO is full.
+
+The table gives the cycles from taking a command or a finished operation to the
+first cycle in which the executor can take the next. The response of a command
+is in the response FIFO from that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command or finished operation
+     - Cycles
+   * - a command answered before any table read: SET_EXTENT_SIZE,
+       SET_CHANNEL, SET_QOS, SET_ZERO_SHARE, SET_LOAD_LEVELS, an unknown opcode,
+       READ_LOG with LOG_EMPTY, and BAD_ARG, BUSY, NOT_EMPTY or ALREADY from
+       the first checks of any command
+     - 3
+   * - HOST_DOWN, HOST_UP or READ_LOG with OK
+     - 4
+   * - ADD_EXTENT, SHARE_EXTENT or RELEASE_EXTENT answered from the forward
+       map entry (ALREADY for a valid entry, NOT_MAPPED, BUSY for the dx of a
+       release)
+     - 7
+   * - ADD_EXTENT, SHARE_EXTENT or RELEASE_EXTENT answered from the ownership
+       entry (NOT_FREE, NOT_OWNED, ALREADY, HAS_SHARERS, BUSY for a full
+       engine queue)
+     - 11
+   * - ADD_EXTENT, SHARE_EXTENT or RELEASE_EXTENT with OK
+     - 12
+   * - SET_WINDOW with OK
+     - 21, plus 4 for each enabled window among windows 0 to 6 of the host
+       with ways 1, 2, 4, 8 or 16 and 16 for each with ways 3, 6 or 12, counted
+       after the update (at most 133)
+   * - a finished HOST_DOWN or owner release
+     - 3
+   * - a finished sharer release
+     - 6
 
 Register map
 ~~~~~~~~~~~~
