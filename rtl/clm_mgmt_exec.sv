@@ -504,6 +504,35 @@ module clm_mgmt_exec
   a_done_host_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       done_take |-> (32'(i_done.op.host) < NUM_HOSTS));
+
+  // host-down stops the port the cycle after its check
+  a_down_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == E_CHECK) && (state_nxt == E_DOWN_PUSH) |=> o_stop[host]);
+
+  // Cycles from taking a command or a finished operation to the next idle cycle. Cycles spent
+  // waiting on the engine are left out, because the block's engine takes every operation at once.
+  localparam int CMD_CYCLES_MAX = 12;
+  localparam int WIN_CYCLES_MAX = 133;
+
+  int   busy_cycles_r;
+  logic window_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r == E_IDLE)) begin
+      busy_cycles_r <= 1;
+      window_r      <= 1'b0;
+    end else begin
+      if (!o_op_valid || i_op_ready) busy_cycles_r <= busy_cycles_r + 1;
+      if (state_r == E_WIN_START) window_r <= 1'b1;
+    end
+  end
+
+  a_command_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != E_IDLE) && (state_nxt == E_IDLE) |->
+      (busy_cycles_r < (window_r ? WIN_CYCLES_MAX : CMD_CYCLES_MAX)))
+  else $error("clm_mgmt_exec: command held the executor for %0d cycles", busy_cycles_r + 1);
 `endif
 
 endmodule

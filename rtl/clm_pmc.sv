@@ -529,6 +529,11 @@ module clm_pmc
     else $error("clm_pmc: host %0d b dropped or changed before bready", h);
   end
 
+  // the engine takes every operation in the cycle it is offered, so a host-down never waits
+  a_op_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_valid |-> op_ready)
+  else $error("clm_pmc: management operation held at the maintenance engine");
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     // ids on the dram, set at ar or aw and cleared at r or b; a stray response only clears a
     // bit that is already clear, so it cannot fire the id checks

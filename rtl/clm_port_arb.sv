@@ -674,6 +674,34 @@ module clm_port_arb
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      round_step && double_refill && work[h] |-> deficit_refill[h] == '0);
   end
+
+  // a piece started before the stop has its last line admitted by the fourth stopped cycle
+  logic [NUM_HOSTS-1:0][LINES_W-1:0] stop_age_r;
+  logic [NUM_HOSTS-1:0]              stop_tail_over;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_age_r <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (!i_stop[h]) begin
+          stop_age_r[h] <= '0;
+        end else if (stop_age_r[h] < LINES_W'(MAX_LINES - 1)) begin
+          stop_age_r[h] <= stop_age_r[h] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      stop_tail_over[h] = i_stop[h] && (stop_age_r[h] == LINES_W'(MAX_LINES - 1));
+    end
+  end
+
+  a_stopped_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_adm_valid & stop_tail_over) == '0)
+  else $error("clm_port_arb: line of a stopped host admitted four cycles after the stop");
 `endif
 
 endmodule

@@ -72,6 +72,11 @@ module clm_qos_bucket
   a_charge_above_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_charge_valid |-> !floor_reached)
   else $error("clm_qos_bucket: charge while the bucket is at its floor");
+
+  // a cap of 0 fills the bucket in one cycle, whatever the debt
+  a_no_cap_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cap_r == '0) |=> (bucket_r == BUCKET_FULL));
 `endif
 
 endmodule
