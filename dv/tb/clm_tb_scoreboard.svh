@@ -292,8 +292,6 @@ class clm_tb_scoreboard;
   bit host_stopped[MAX_HOSTS];
   bit host_going_down[MAX_HOSTS];
   bit host_coming_up[MAX_HOSTS];
-  int open_reads[MAX_HOSTS];
-  int open_writes[MAX_HOSTS];
 
   // ready rule: on from initialization, off for a host once a cap may have been set
   bit ready_rule;
@@ -417,6 +415,22 @@ class clm_tb_scoreboard;
     return (longint'(h) << 44) | longint'(dev);
   endfunction
 
+  // key of rd_q and wr_q
+  function longint host_id_key(int h, int id);
+    return longint'(h) * 256 + id;
+  endfunction
+
+  // Requests of host h in rd_q or wr_q that have not been answered. The keys are walked from the
+  // first, because next() of Verilator 5.052 returns 0 for a key that is not in the array.
+  function int open_count(int h, ref clm_tb_req queues[longint][$]);
+    int count = 0;
+    foreach (queues[k]) begin
+      if (k >= host_id_key(h + 1, 0)) break;
+      if (k >= host_id_key(h, 0)) count += queues[k].size();
+    end
+    return count;
+  endfunction
+
   function clm_tb_log_exp expect_log(int kind, int h, int port, int id, addr_t addr, longint t_lo,
                                      longint t_hi, int source, bit optional);
     clm_tb_log_exp e = new();
@@ -448,8 +462,6 @@ class clm_tb_scoreboard;
     for (int h = 0; h < MAX_HOSTS; h++) begin
       r_cur[h] = null;
       outstanding[h] = 0;
-      open_reads[h] = 0;
-      open_writes[h] = 0;
       host_stopped[h] = 0;
       host_going_down[h] = 0;
       host_coming_up[h] = 0;
@@ -598,7 +610,7 @@ class clm_tb_scoreboard;
   // requests
 
   function void accept(clm_tb_req req);
-    longint k = longint'(req.host) * 256 + req.id;
+    longint k = host_id_key(req.host, req.id);
     req.t_acc = now;
     req.seq   = seq_next[req.host]++;
     req.dec   = model.decode(req.host, req.addr, req.len, req.size, req.burst);
@@ -606,8 +618,6 @@ class clm_tb_scoreboard;
       fail($sformatf("testbench line count mismatch for %s", req.describe()));
     if (req.write) wr_q[k].push_back(req);
     else rd_q[k].push_back(req);
-    if (req.write) open_writes[req.host]++;
-    else open_reads[req.host]++;
     outstanding[req.host]++;
     level_hold(req);
     cover_request(req);
@@ -667,7 +677,7 @@ class clm_tb_scoreboard;
 
   function void r_beat(int h, int rid, line_t data, int resp, bit last, int user);
     clm_tb_req req;
-    longint k = longint'(h) * 256 + rid;
+    longint k = host_id_key(h, rid);
     if (r_cur[h] == null) begin
       if (!rd_q.exists(k) || rd_q[k].size() == 0)
         fail($sformatf("host %0d: R with id %0d and no read outstanding", h, rid));
@@ -688,7 +698,6 @@ class clm_tb_scoreboard;
     if (!last) return;
     r_cur[h] = null;
     void'(rd_q[k].pop_front());
-    open_reads[h]--;
     resolve_read(req);
   endfunction
 
@@ -941,15 +950,14 @@ class clm_tb_scoreboard;
   function void b_resp(int h, int bid, int resp, int user);
     clm_tb_req req;
     clm_tb_version versions[$];
-    longint k = longint'(h) * 256 + bid;
+    longint k = host_id_key(h, bid);
     bit isolation_possible = 0;
     bit any_hit = 0;
     if (!wr_q.exists(k) || wr_q[k].size() == 0)
       fail($sformatf("host %0d: B with id %0d and no write outstanding", h, bid));
     req = wr_q[k].pop_front();
-    open_writes[h]--;
     req.t_resp = now;
-    req.bresp  = resp;
+    req.bresp = resp;
     writes_done[h]++;
     if (req.maybe_dropped && host_stopped[h])
       fail($sformatf("B after HOST_DOWN for %s", req.describe()));
@@ -1318,11 +1326,16 @@ class clm_tb_scoreboard;
     return host_going_down[h] && t_down_room[h] >= 0 && now > t_down_room[h];
   endfunction
 
+  // the response fifo has room for the response of the command taken as number index
+  function bit response_room(longint index);
+    return index - pop_count < RESP_FIFO_DEPTH;
+  endfunction
+
   // a command was taken into the queue; a HOST_DOWN that opens a window gives its host
   function void command_taken(int down_host);
     if (down_host >= 0) begin
       down_index[down_host] = cmd_count;
-      if (cmd_count - pop_count < RESP_FIFO_DEPTH) t_down_room[down_host] = now;
+      if (response_room(cmd_count)) t_down_room[down_host] = now;
     end
     cmd_count++;
   endfunction
@@ -1332,7 +1345,7 @@ class clm_tb_scoreboard;
     pop_count++;
     for (int h = 0; h < MAX_HOSTS; h++) begin
       if (down_index[h] < 0 || t_down_room[h] >= 0) continue;
-      if (down_index[h] - pop_count < RESP_FIFO_DEPTH) t_down_room[h] = now;
+      if (response_room(down_index[h])) t_down_room[h] = now;
     end
   endfunction
 
@@ -1340,12 +1353,14 @@ class clm_tb_scoreboard;
   // ready must be high unless the host is capped, down or coming up. Low ready in the window of
   // a HOST_DOWN is its stop.
   function void ready_check(int h, bit arready, bit awready);
-    bit ar_low = !arready && open_reads[h] <= 1;
-    bit aw_low = !awready && open_writes[h] <= 1;
+    int reads = 0;
+    int writes = 0;
     string what;
     if (!ready_rule || ever_capped[h] || host_stopped[h] || host_coming_up[h]) return;
-    if (ar_low) what = $sformatf("ARREADY low with %0d reads open", open_reads[h]);
-    else if (aw_low) what = $sformatf("AWREADY low with %0d writes open", open_writes[h]);
+    if (!arready) reads = open_count(h, rd_q);
+    if (!awready) writes = open_count(h, wr_q);
+    if (!arready && reads <= 1) what = $sformatf("ARREADY low with %0d reads open", reads);
+    else if (!awready && writes <= 1) what = $sformatf("AWREADY low with %0d writes open", writes);
     else return;
     if (may_stop(h)) begin
       port_stopped(h, what);
@@ -1506,37 +1521,35 @@ class clm_tb_scoreboard;
     return other.t_acc > drop.t_stop + ADMIT_TAIL;
   endfunction
 
-  // why memory read ev cannot be the dropped read's, or "" when it can; skip is left out
-  function string drop_order(clm_tb_drop_read drop, clm_tb_mem_event ev, clm_tb_mem_event skip);
-    addr_t dev = ev.dev_line;
-    if (host_claims.exists(dev)) begin
-      foreach (host_claims[dev][c]) begin
-        clm_tb_mem_event other = host_claims[dev][c];
-        if (other == skip || other == ev || other.req == null) continue;
-        if (drop_follows(drop, other.req) && other.t_addr <= ev.t_addr)
-          return $sformatf("after the read at %0d of %s", other.t_addr, other.req.describe());
-      end
-    end
-    if (host_writes.exists(dev)) begin
-      foreach (host_writes[dev][w]) begin
-        clm_tb_mem_event other = host_writes[dev][w];
-        if (other.req == null || other.stale) continue;
-        if (drop_follows(drop, other.req) && other.t_addr <= ev.t_addr)
-          return $sformatf("after the write at %0d of %s", other.t_addr, other.req.describe());
-      end
-    end
-    return "";
+  // memory accesses of host requests to a device line, reads ahead of writes
+  function void line_accesses(addr_t dev, ref clm_tb_mem_event accesses[$]);
+    accesses.delete();
+    if (host_claims.exists(dev)) accesses = host_claims[dev];
+    if (host_writes.exists(dev)) accesses = {accesses, host_writes[dev]};
   endfunction
 
-  // a later access of the line bounds the dropped read's memory read
-  function bit drop_bounded(clm_tb_drop_read drop, addr_t dev);
-    if (host_claims.exists(dev))
-      foreach (host_claims[dev][c])
-      if (host_claims[dev][c].req != null && drop_follows(drop, host_claims[dev][c].req)) return 1;
-    if (host_writes.exists(dev))
-      foreach (host_writes[dev][w])
-      if (host_writes[dev][w].req != null && drop_follows(drop, host_writes[dev][w].req)) return 1;
-    return 0;
+  // The first access to the device line, issued by cycle t_last, of a request that the dropped
+  // read comes before. Access ev is left out. A stale write was dropped by a block reset.
+  function clm_tb_mem_event later_access(clm_tb_drop_read drop, addr_t dev, longint t_last,
+                                         clm_tb_mem_event ev);
+    clm_tb_mem_event accesses[$];
+    line_accesses(dev, accesses);
+    foreach (accesses[a]) begin
+      clm_tb_mem_event other = accesses[a];
+      if (other == ev || other.req == null || other.stale) continue;
+      if (drop_follows(drop, other.req) && other.t_addr <= t_last) return other;
+    end
+    return null;
+  endfunction
+
+  // why memory read ev cannot be the dropped read's, or "" when it can
+  function string drop_order(clm_tb_drop_read drop, clm_tb_mem_event ev);
+    clm_tb_mem_event other = later_access(drop, ev.dev_line, ev.t_addr, ev);
+    string kind = "read";
+    if (other == null) return "";
+    // a ternary of the two literals is sized to "write" and would print " read"
+    if (other.write) kind = "write";
+    return $sformatf("after the %s at %0d of %s", kind, other.t_addr, other.req.describe());
   endfunction
 
   // The earliest memory read of a device line that a dropped read could have issued through entry
@@ -1551,7 +1564,7 @@ class clm_tb_scoreboard;
       string order;
       if (ev.t_addr <= drop.req.t_acc || ev.t_done < 0 || ev.t_done > drop.t_complete) continue;
       if (version_late(v, int'(v.entry.dx), ev.t_addr) != "") continue;
-      order = drop_order(drop, ev, null);
+      order = drop_order(drop, ev);
       if (order != "") begin
         if (refused == "") refused = $sformatf("read at %0d refused, %s", ev.t_addr, order);
         continue;
@@ -1574,7 +1587,7 @@ class clm_tb_scoreboard;
       if (taken.poison || taken.err) continue;
       if (taken.t_addr <= drop.req.t_acc || taken.t_done > drop.t_complete) continue;
       if (version_late(v, int'(v.entry.dx), taken.t_addr) != "") continue;
-      if (drop_order(drop, taken, taken) != "") continue;
+      if (drop_order(drop, taken) != "") continue;
       foreach (unclaimed[dev][u]) begin
         clm_tb_mem_event candidate = unclaimed[dev][u];
         if (candidate.poison || candidate.err || candidate.ver != taken.ver) continue;
@@ -1665,7 +1678,8 @@ class clm_tb_scoreboard;
       if (best[i] == null) continue;
       if (best_spare[i] != null) give_up(best[i], best_spare[i]);
       if (best[i].log != null) best[i].log.optional = 1;
-      if (drop_bounded(drop, best[i].dev_line)) tally("host_down.read_ordered");
+      if (later_access(drop, best[i].dev_line, TIME_MAX, null) != null)
+        tally("host_down.read_ordered");
       claim(best[i], req);
       tally("host_down.read_absorbed");
     end
@@ -1759,25 +1773,22 @@ class clm_tb_scoreboard;
     end
   endfunction
 
+  function void drop_host_requests(int h, longint t_complete, ref clm_tb_req queues[longint][$],
+                                   ref clm_tb_mem_event left[$]);
+    foreach (queues[k]) begin
+      for (int i = queues[k].size() - 1; i >= 0; i--) begin
+        if (queues[k][i].host != h) continue;
+        drop_req(queues[k][i], t_complete, left);
+        queues[k].delete(i);
+      end
+    end
+  endfunction
+
   // returns the memory events of host h still outstanding at memory, which is a failure
   function void host_down_done(int h, longint t_complete, ref clm_tb_mem_event left[$]);
     left.delete();
-    foreach (rd_q[k]) begin
-      for (int i = rd_q[k].size() - 1; i >= 0; i--) begin
-        if (rd_q[k][i].host != h) continue;
-        drop_req(rd_q[k][i], t_complete, left);
-        rd_q[k].delete(i);
-        open_reads[h]--;
-      end
-    end
-    foreach (wr_q[k]) begin
-      for (int i = wr_q[k].size() - 1; i >= 0; i--) begin
-        if (wr_q[k][i].host != h) continue;
-        drop_req(wr_q[k][i], t_complete, left);
-        wr_q[k].delete(i);
-        open_writes[h]--;
-      end
-    end
+    drop_host_requests(h, t_complete, rd_q, left);
+    drop_host_requests(h, t_complete, wr_q, left);
     r_cur[h] = null;
     settle_all_drops();
   endfunction
@@ -1846,7 +1857,7 @@ class clm_tb_scoreboard;
 
   // a host event logged before its request was answered
   function clm_tb_log_exp early_host_event(int kind, int h, int id, addr_t addr, longint t_event);
-    longint k = longint'(h) * 256 + id;
+    longint k = host_id_key(h, id);
     clm_tb_req reqs[$];
     if (rd_q.exists(k)) foreach (rd_q[k][i]) reqs.push_back(rd_q[k][i]);
     if (wr_q.exists(k)) foreach (wr_q[k][i]) reqs.push_back(wr_q[k][i]);
