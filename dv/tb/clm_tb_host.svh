@@ -113,8 +113,8 @@ class clm_tb_host;
   endfunction
 
   function void sample (longint now, bit rst_n);
-    if (rst_n && (vif.awready || vif.arready || vif.wready) && t_first_ready < 0)
-      t_first_ready = now;
+    bit ready_high = vif.awready || vif.arready || vif.wready;
+    if (rst_n && ready_high && t_first_ready < 0) t_first_ready = now;
     if (rst_n && vif.arready && t_first_arready < 0) t_first_arready = now;
 
     // Slave stability while stalled. Once HOST_DOWN has been written the port may stop in any
@@ -136,16 +136,15 @@ class clm_tb_host;
       end
     end
     if (rst_n && !rst_seen) sb.ready_check(index, vif.arready, vif.awready);
-    if (sb.host_stopped[index] && (vif.awready || vif.arready || vif.wready))
+    if (sb.host_stopped[index] && ready_high)
       sb.fail($sformatf("host %0d: ready high while the host is down", index));
-    if (rst_n && (vif.awready || vif.arready || vif.wready)) sb.last_ready[index] = now;
+    if (rst_n && ready_high) sb.last_ready[index] = now;
 
     if (vif.arvalid && !vif.arready) ar_stall_cycles++;
     if (vif.awvalid && !vif.awready) aw_stall_cycles++;
 
     // the first edge of a synchronous reset still sees the state from before it
-    if (!rst_n && rst_seen && (vif.arready || vif.awready || vif.wready))
-      sb.fail($sformatf("host %0d: ready in reset", index));
+    if (!rst_n && rst_seen && ready_high) sb.fail($sformatf("host %0d: ready in reset", index));
     rst_seen = !rst_n;
 
     if (vif.arvalid && vif.arready) begin
@@ -167,19 +166,11 @@ class clm_tb_host;
         w_beat = 0;
       end
     end
+    if (vif.rvalid) sb.r_shown(index, vif.rid);
     if (vif.rvalid && vif.rready) begin
       if (sb.host_stopped[index]) sb.fail($sformatf("host %0d: R while the host is down", index));
       sb.last_r[index] = now;
-      if (sb.r_cur[index] == null) begin
-        longint k = longint'(index) * 256 + vif.rid;
-        if (sb.rd_q.exists(k) && sb.rd_q[k].size() > 0 && sb.rd_q[k][0].t_first_rvalid < 0)
-          sb.rd_q[k][0].t_first_rvalid = now;
-      end
       sb.r_beat(index, vif.rid, vif.rdata, vif.rresp, vif.rlast, vif.ruser);
-    end else if (vif.rvalid && sb.r_cur[index] == null) begin
-      longint k = longint'(index) * 256 + vif.rid;
-      if (sb.rd_q.exists(k) && sb.rd_q[k].size() > 0 && sb.rd_q[k][0].t_first_rvalid < 0)
-        sb.rd_q[k][0].t_first_rvalid = now;
     end
     if (vif.bvalid && vif.bready) begin
       if (sb.host_stopped[index]) sb.fail($sformatf("host %0d: B while the host is down", index));

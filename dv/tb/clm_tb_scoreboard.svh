@@ -675,6 +675,13 @@ class clm_tb_scoreboard;
 
   // read data and responses
 
+  // first cycle in which a read waiting for its first beat shows RVALID
+  function void r_shown(int h, int rid);
+    longint k = host_id_key(h, rid);
+    if (r_cur[h] != null || !rd_q.exists(k) || rd_q[k].size() == 0) return;
+    if (rd_q[k][0].t_first_rvalid < 0) rd_q[k][0].t_first_rvalid = now;
+  endfunction
+
   function void r_beat(int h, int rid, line_t data, int resp, bit last, int user);
     clm_tb_req req;
     longint k = host_id_key(h, rid);
@@ -1099,6 +1106,19 @@ class clm_tb_scoreboard;
     return count;
   endfunction
 
+  // a line issued at its memory port
+  function void port_issued(clm_tb_mem_event ev);
+    addr_t dev_addr = ev.dev_line << 6;
+    at_memory[ev.port].add(now, 1);
+    issued[ev.port]++;
+    if (model.chan_port(dev_addr) != ev.port || (model.chan_local(dev_addr) >> 6) != ev.local_line)
+      fail($sformatf(
+           "port %0d: local line 0x%0h is not in the range of the channel interleave",
+           ev.port,
+           ev.local_line
+           ));
+  endfunction
+
   function clm_tb_mem_event mem_read(int port, addr_t local_line, line_t data, bit poison, bit err,
                                      longint t_valid, bit stale);
     clm_tb_mem_event ev = new();
@@ -1114,18 +1134,7 @@ class clm_tb_scoreboard;
     ev.ver = version.exists(ev.dev_line) ? version[ev.dev_line] : 0;
     mem_reads++;
     if (stale) return ev;
-    at_memory[port].add(now, 1);
-    issued[port]++;
-    if (model.chan_port(
-            ev.dev_line << 6
-        ) != port || (model.chan_local(
-            ev.dev_line << 6
-        ) >> 6) != local_line)
-      fail($sformatf(
-           "port %0d: local line 0x%0h is not in the range of the channel interleave",
-           port,
-           local_line
-           ));
+    port_issued(ev);
     unclaimed[ev.dev_line].push_back(ev);
     begin
       longint t_first = now;
@@ -1196,18 +1205,7 @@ class clm_tb_scoreboard;
     version[ev.dev_line] = (version.exists(ev.dev_line) ? version[ev.dev_line] : 0) + 1;
     ev.ver = version[ev.dev_line];
     if (stale) return ev;
-    at_memory[port].add(now, 1);
-    issued[port]++;
-    if (model.chan_port(
-            ev.dev_line << 6
-        ) != port || (model.chan_local(
-            ev.dev_line << 6
-        ) >> 6) != local_line)
-      fail($sformatf(
-           "port %0d: local line 0x%0h is not in the range of the channel interleave",
-           port,
-           local_line
-           ));
+    port_issued(ev);
     dx = int'(ev.dev_line >> (model.ext_log - 6));
 
     // zero-fill
