@@ -333,16 +333,26 @@ class clm_tb_model;
     return '{default: 0};
   endfunction
 
+  // a map entry that was never written starts with an invalid version from cycle 0
+  function void start_history(longint k);
+    clm_tb_version first;
+    if (fmap.exists(k) && fmap[k].size() > 0) return;
+    first = new();
+    first.start_lo = 0;
+    first.start_hi = 0;
+    fmap[k].push_back(first);
+  endfunction
+
+  function void add_holder(int dx, longint k);
+    foreach (dx_holders[dx][i]) if (dx_holders[dx][i] == k) return;
+    dx_holders[dx].push_back(k);
+  endfunction
+
   function void set_entry(int h, int lx, clm_tb_entry_t value, longint t_lo, longint t_hi,
                           clm_tb_op ender);
     longint k = key(h, lx);
     clm_tb_version version;
-    if (!fmap.exists(k) || fmap[k].size() == 0) begin
-      clm_tb_version first = new();
-      first.start_lo = 0;
-      first.start_hi = 0;
-      fmap[k].push_back(first);
-    end
+    start_history(k);
     fmap[k][$].end_lo = t_lo;
     fmap[k][$].end_hi = t_hi;
     fmap[k][$].ender = ender;
@@ -351,11 +361,7 @@ class clm_tb_model;
     version.start_lo = t_lo;
     version.start_hi = t_hi;
     fmap[k].push_back(version);
-    if (value.valid) begin
-      bit known = 0;
-      foreach (dx_holders[value.dx][i]) if (dx_holders[value.dx][i] == k) known = 1;
-      if (!known) dx_holders[value.dx].push_back(k);
-    end
+    if (value.valid) add_holder(int'(value.dx), k);
   endfunction
 
   // a forward map change that a command in flight may make from t_lo on
@@ -407,12 +413,7 @@ class clm_tb_model;
       if (entry(h, lx).valid) return;
       value = '{valid: 1, rw: cmd.arg[0][8], owner: cmd.opcode == OP_ADD_EXTENT, dx: dx};
     end
-    if (!fmap.exists(k) || fmap[k].size() == 0) begin
-      clm_tb_version first = new();
-      first.start_lo = 0;
-      first.start_hi = 0;
-      fmap[k].push_back(first);
-    end
+    start_history(k);
     proposal_prev = fmap[k][$];
     proposal_prev.end_lo = t_lo;
     proposal_prev.end_hi = TIME_MAX;
@@ -423,11 +424,7 @@ class clm_tb_model;
     proposal.start_hi = TIME_MAX;
     proposal.provisional = 1;
     fmap[k].push_back(proposal);
-    if (value.valid) begin
-      bit known = 0;
-      foreach (dx_holders[value.dx][i]) if (dx_holders[value.dx][i] == k) known = 1;
-      if (!known) dx_holders[value.dx].push_back(k);
-    end
+    if (value.valid) add_holder(int'(value.dx), k);
   endfunction
 
   // the proposal took effect by t_hi, or never did
