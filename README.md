@@ -206,6 +206,7 @@ reached -13.1 ps at `o_alloc` when the run was stopped.
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
+| HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
 | Scoreboard limits after HOST_DOWN | The testbench sees the start of HOST_DOWN only at a withdrawn R or B, a burst cut short or a ready held low with room in its input register, so for a busy or capped host it passes any R, B or ready that follows the usual rules until the command's response is read. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
 | Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count. The tracker reached 9.7 GB and the return path 9.8 GB in the first pass, past what the build machine holds beside other runs. That return path run was on a 150 um die set by 2,432 tracker-entry pins it never read. It now takes only the entry fields it reads, 2,303 pins in all, and is sized by its cells (an 88 um die). |
 | CI time | The last `.ci/run` took 1,578 s (26 minutes), within the half-hour aim, with lint, test and elab over their ten-minute aim. On the same machine shared with layout runs an earlier run took 2,562 s and four rows passed their wall-clock time-outs, since raised to about three times their loaded run time. |
