@@ -153,9 +153,8 @@ module clm_port_arb
   logic     [     NUM_HOSTS-1:0] next_round;
   logic                          new_round;
   logic                          double_refill;
-  logic     [     NUM_HOSTS-1:0] pick_in_round;
-  logic     [     NUM_HOSTS-1:0] pick_next_round;
-  logic     [     NUM_HOSTS-1:0] pick_work;
+  logic     [     NUM_HOSTS-1:0] round_eligible;
+  logic     [     NUM_HOSTS-1:0] refill_eligible;
   logic     [     NUM_HOSTS-1:0] pick;
   logic     [        HOST_W-1:0] pick_idx;
   logic                          pick_valid;
@@ -165,6 +164,8 @@ module clm_port_arb
   logic     [     NUM_HOSTS-1:0] granted;
 
   // fence boost
+  logic     [     NUM_HOSTS-1:0] boost_mask_r;
+  logic     [     NUM_HOSTS-1:0] boost_mask_nxt;
   logic     [     NUM_HOSTS-1:0] boost_grant;
   logic     [    HOST_IDX_W-1:0] boost_idx;
   logic                          boost_valid;
@@ -180,28 +181,35 @@ module clm_port_arb
   logic                          start_zero_turn;
   logic                          start_host;
   logic                          grant_maint;
-  logic     [     NUM_HOSTS-1:0] start_onehot;
   logic     [        HOST_W-1:0] start_idx;
   piece_t                        start_piece;
   logic     [     NUM_HOSTS-1:0] piece_onehot;
   logic                          offer_open;
   piece_t   [     NUM_HOSTS-1:0] offer;
   logic     [     NUM_HOSTS-1:0] offer_maint;
+  logic     [     NUM_HOSTS-1:0] offer_fit;
+  logic     [     NUM_HOSTS-1:0] adm_start;
+  logic                          alloc_start;
   logic                          start_maint;
   logic     [        HOST_W-1:0] offer_idx;
   logic     [     NUM_HOSTS-1:0] cur_onehot;
 
-  // lowest requester at or above the round-robin position, else the lowest requester. Each
-  // host is checked against the hosts ahead of it, which follow from the mask alone, so the
-  // request passes one and-or level instead of two searches and a choice.
-  function automatic logic [NUM_HOSTS-1:0] rr_pick(input logic [NUM_HOSTS-1:0] request,
-                                                   input logic [NUM_HOSTS-1:0] mask);
-    logic [NUM_HOSTS-1:0] ahead;
+  // hosts ahead of each host in round-robin order, those at or above the position first and
+  // each part by index
+  function automatic logic [NUM_HOSTS-1:0][NUM_HOSTS-1:0] rr_ahead(
+      input logic [NUM_HOSTS-1:0] mask);
     for (int h = 0; h < NUM_HOSTS; h++) begin
       for (int j = 0; j < NUM_HOSTS; j++) begin
-        ahead[j] = (mask[j] && !mask[h]) || ((mask[j] == mask[h]) && (j < h));
+        rr_ahead[h][j] = (mask[j] && !mask[h]) || ((mask[j] == mask[h]) && (j < h));
       end
-      rr_pick[h] = request[h] && ((request & ahead) == '0);
+    end
+  endfunction
+
+  // first requester in a given order, checked host by host against the hosts ahead of it
+  function automatic logic [NUM_HOSTS-1:0] first_pick(
+      input logic [NUM_HOSTS-1:0] request, input logic [NUM_HOSTS-1:0][NUM_HOSTS-1:0] ahead);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      first_pick[h] = request[h] && ((request & ahead[h]) == '0);
     end
   endfunction
 
@@ -256,6 +264,9 @@ module clm_port_arb
     assign head_single[h] = (i_head[h].lines == LINES_W'(1));
   end
 
+  logic [NUM_HOSTS-1:0][NUM_HOSTS-1:0] mask_ahead;
+  logic [NUM_HOSTS-1:0][NUM_HOSTS-1:0] beats;
+
   // a host that finds work after its round began joins that round once
   assign joinable        = work & ~refilled_r & refill_positive_r;
   assign in_round        = (work & positive_r) | joinable;
@@ -263,27 +274,31 @@ module clm_port_arb
   assign new_round       = (in_round == '0);
   assign double_refill   = new_round && (next_round == '0);
 
-  // the three candidate sets are searched side by side and chosen afterwards
-  assign pick_in_round   = rr_pick(in_round, mask_r);
-  assign pick_next_round = rr_pick(next_round, mask_r);
-  assign pick_work       = rr_pick(work, mask_r);
+  // Hosts are ranked by registers alone: one that can work in the current round, then one that
+  // the next refill makes positive, then the rest, each class in round-robin order. A round is
+  // tried in that order, so one search over the work vector gives the pick, without waiting
+  // for new_round.
+  assign round_eligible  = positive_r | (~refilled_r & refill_positive_r);
+  assign refill_eligible = refill_positive_r & ~round_eligible;
+  assign mask_ahead      = rr_ahead(mask_r);
 
   always_comb begin
-    if (!new_round) begin
-      pick      = pick_in_round;
-      pick_fit  = ((pick_in_round & turn_fit) != '0);
-      pick_zero = ((pick_in_round & zero_turn) != '0);
-    end else if (!double_refill) begin
-      pick      = pick_next_round;
-      pick_fit  = ((pick_next_round & turn_fit) != '0);
-      pick_zero = ((pick_next_round & zero_turn) != '0);
-    end else begin
-      pick      = pick_work;
-      pick_fit  = ((pick_work & turn_fit) != '0);
-      pick_zero = ((pick_work & zero_turn) != '0);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int j = 0; j < NUM_HOSTS; j++) begin
+        if (round_eligible[j] != round_eligible[h]) begin
+          beats[h][j] = round_eligible[j];
+        end else if (refill_eligible[j] != refill_eligible[h]) begin
+          beats[h][j] = refill_eligible[j];
+        end else begin
+          beats[h][j] = mask_ahead[h][j];
+        end
+      end
     end
   end
 
+  assign pick       = first_pick(work, beats);
+  assign pick_fit   = ((pick & turn_fit) != '0);
+  assign pick_zero  = ((pick & zero_turn) != '0);
   assign pick_valid = (work != '0);
 
   // one-hot selects are written as and-or trees
@@ -296,20 +311,19 @@ module clm_port_arb
     end
   end
 
-  // old-epoch heads of a fencing host
-  clm_rr_arb #(
-      .N(NUM_HOSTS)
-  ) u_boost_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (boosted),
-      .i_update   (start_boost),
-      .o_grant    (boost_grant),
-      .o_grant_idx(boost_idx),
-      .o_valid    (boost_valid)
-  );
+  // old-epoch heads of a fencing host, in their own round-robin order
+  assign boost_grant = first_pick(boosted, rr_ahead(boost_mask_r));
+  assign boost_valid = (boosted != '0);
+  assign boost_fit   = ((boost_grant & free_fit) != '0);
 
-  assign boost_fit       = ((boost_grant & free_fit) != '0);
+  always_comb begin
+    boost_idx = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      boost_idx = boost_idx | (boost_grant[h] ? HOST_IDX_W'(h) : '0);
+    end
+  end
+
+  assign boost_mask_nxt  = start_boost ? ~((boost_grant << 1) - 1'b1) : boost_mask_r;
 
   // priority: share bucket, fence boost, round-robin turn
   assign maint_first     = !busy_r && share_bucket_r[SHARE_BUCKET_W-1] && i_zero_valid && free_any;
@@ -317,32 +331,36 @@ module clm_port_arb
   assign round_step      = !busy_r && !maint_first && !boost_valid;
   assign start_drr       = round_step && pick_valid && pick_fit;
   assign hold_drr        = round_step && pick_valid && !pick_fit;
-  assign start_zero_turn = start_drr && pick_zero;
+  // a picked zero-fill turn fits whenever a tracker entry is free
+  assign start_zero_turn = round_step && pick_zero && free_any;
   assign start_host      = start_boost || (start_drr && !pick_zero);
   assign grant_maint     = maint_first || start_zero_turn;
-  assign start_onehot    = start_boost ? boost_grant : pick;
 
   assign start_idx       = start_boost ? HOST_W'(boost_idx) : pick_idx;
 
-  // The data select follows the boost grant whenever a boosted head waits, else the pick. It
-  // equals start_onehot whenever a piece starts, and needs no fit check. A zero-fill turn offers
-  // the zero line in place of the host's head, and the offers are cleared while a piece or the
-  // share bucket holds the port, so the output needs no late choice after the select.
+  // The data select follows the boost grant whenever a boosted head waits, else the pick, and
+  // equals the started host whenever a piece starts. The admissions and the allocation valid
+  // are formed host by host from the select and each host's fit, and the bucket and a piece in
+  // progress close the offer only at the output, so the outputs do not wait for the start
+  // decision. A zero-fill turn offers the zero line in place of the host's head.
   assign piece_onehot    = boost_valid ? boost_grant : pick;
   assign offer_open      = !busy_r && !maint_first;
 
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      offer[h]       = '0;
-      offer_maint[h] = offer_open && !boost_valid && zero_turn[h];
+      offer_maint[h] = !boost_valid && zero_turn[h];
+      offer_fit[h]   = offer_maint[h] ? free_any : free_fit[h];
+      adm_start[h]   = offer_open && piece_onehot[h] && free_fit[h] && !offer_maint[h];
+      offer[h]       = i_head[h];
       if (offer_maint[h]) begin
+        offer[h]           = '0;
         offer[h].write     = 1'b1;
         offer[h].line_addr = i_zero_line;
-      end else if (offer_open) begin
-        offer[h] = i_head[h];
       end
     end
   end
+
+  assign alloc_start = offer_open && ((piece_onehot & offer_fit) != '0);
 
   always_comb begin
     start_piece = '0;
@@ -351,7 +369,7 @@ module clm_port_arb
     for (int h = 0; h < NUM_HOSTS; h++) begin
       start_piece = start_piece | (piece_onehot[h] ? offer[h] : '0);
       start_maint = start_maint | (piece_onehot[h] && offer_maint[h]);
-      offer_idx   = offer_idx | ((piece_onehot[h] && offer_open) ? HOST_W'(h) : '0);
+      offer_idx   = offer_idx | (piece_onehot[h] ? HOST_W'(h) : '0);
     end
   end
 
@@ -501,18 +519,20 @@ module clm_port_arb
       bucket_line.host      = i_zero_host;
       bucket_line.line_addr = i_zero_line;
     end
-    offer_line           = '0;
-    offer_line.maint     = start_maint;
-    offer_line.write     = start_piece.write;
-    offer_line.host      = offer_idx;
-    offer_line.epoch     = start_piece.epoch;
-    offer_line.tag       = start_piece.tag;
-    offer_line.slot      = start_piece.slot;
-    offer_line.line_addr = start_piece.line_addr;
+    offer_line = '0;
+    if (offer_open) begin
+      offer_line.maint     = start_maint;
+      offer_line.write     = start_piece.write;
+      offer_line.host      = offer_idx;
+      offer_line.epoch     = start_piece.epoch;
+      offer_line.tag       = start_piece.tag;
+      offer_line.slot      = start_piece.slot;
+      offer_line.line_addr = start_piece.line_addr;
+    end
   end
 
   always_comb begin
-    o_alloc_valid = busy_r || grant_maint || start_host;
+    o_alloc_valid = busy_r || maint_first || alloc_start;
     o_alloc       = held_line | bucket_line | offer_line;
     o_alloc.level = i_level;
   end
@@ -521,12 +541,9 @@ module clm_port_arb
     if (busy_r) begin
       o_adm_valid = cur_onehot;
       o_adm_last  = cur_final ? cur_onehot : '0;
-    end else if (start_host) begin
-      o_adm_valid = start_onehot;
-      o_adm_last  = start_onehot & head_single;
     end else begin
-      o_adm_valid = '0;
-      o_adm_last  = '0;
+      o_adm_valid = adm_start;
+      o_adm_last  = adm_start & head_single;
     end
   end
 
@@ -544,6 +561,7 @@ module clm_port_arb
       charge_host_r     <= '0;
       charge_lines_r    <= '0;
       mask_r            <= '1;
+      boost_mask_r      <= '1;
       share_bucket_r    <= '0;
       busy_r            <= 1'b0;
       cur_host_r        <= '0;
@@ -559,6 +577,7 @@ module clm_port_arb
       charge_host_r     <= charge_host_nxt;
       charge_lines_r    <= charge_lines_nxt;
       mask_r            <= mask_nxt;
+      boost_mask_r      <= boost_mask_nxt;
       share_bucket_r    <= share_bucket_nxt;
       busy_r            <= busy_nxt;
       cur_host_r        <= cur_host_nxt;
@@ -591,7 +610,7 @@ module clm_port_arb
   else $error("clm_port_arb: allocation without a free tracker");
   a_start_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   start_host |-> ((start_onehot & ~(quota_fit & free_fit)) == '0))
+                   start_host |-> ((piece_onehot & ~(quota_fit & free_fit)) == '0))
   else $error("clm_port_arb: piece started without room");
   a_line_within_quota :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -603,7 +622,7 @@ module clm_port_arb
   else $error("clm_port_arb: head dropped during a piece");
   a_no_stopped_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   start_host |-> ((start_onehot & i_stop) == '0));
+                   start_host |-> ((piece_onehot & i_stop) == '0));
   a_adm_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_adm_valid));
   a_last_with_valid :
@@ -620,6 +639,30 @@ module clm_port_arb
                    && (start_piece.lines <= LINES_W'(MAX_LINES)));
   a_positive_refilled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (positive_r & ~refilled_r) == '0);
+
+  // the ranked pick against the round tried set by set, and the host-by-host outputs against
+  // the start decision
+  logic [NUM_HOSTS-1:0] round_pick;
+
+  always_comb begin
+    if (!new_round) begin
+      round_pick = first_pick(in_round, mask_ahead);
+    end else if (!double_refill) begin
+      round_pick = first_pick(next_round, mask_ahead);
+    end else begin
+      round_pick = first_pick(work, mask_ahead);
+    end
+  end
+
+  a_pick_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick == round_pick)
+  else $error("clm_port_arb: pick differs from the round order");
+  a_adm_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !busy_r |-> (o_adm_valid == (start_host ? piece_onehot : '0)));
+  a_alloc_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_alloc_valid == (busy_r || grant_maint || start_host));
 
   // quota fit table against the direct compare, exact after at most two frees and never looser
   logic [NUM_HOSTS-1:0][TRK_CNT_W-1:0] occ_expect_r;
