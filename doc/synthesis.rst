@@ -158,7 +158,7 @@ synthesis step of ``make pnr-clm_host_lists``.
 ====================  ======  ====================================================  =======
 Unit                  Slack   Worst path                                            Commit
 ====================  ======  ====================================================  =======
-``clm_qos``           198.7   ``g_port[5].u_port_arb/mask_r`` to ``o_adm_valid``    9ab7fb0
+``clm_qos``           180.4   ``i_qos`` to ``g_port[6].u_port_arb/fit_r``           3c3c152
 ``clm_mem_port``      208.1   ``i_alloc`` to ``u_tracker/issued_r``                 7f3ea14
 ``clm_extent_map``    903.2   not recorded                                          d7f50c2
 ``clm_host_port``     -114.1  ``i_ret`` to ``u_rd/u_order/next_r``                  e17a26a
@@ -169,16 +169,25 @@ Unit                  Slack   Worst path                                        
 
 The RTL keeps these paths short in the following ways.
 
-* QoS registers its settings on entry, keeps the deficit signs in registers
-  and searches its three candidate sets side by side. Each port arbiter
-  prepares its quota fit a cycle ahead (``fit_r``), a table per host of whether
+* QoS registers its settings on entry and keeps the deficit signs in
+  registers. Each port arbiter ranks its hosts from registers alone (hosts
+  that can work in the current round, then those that the next refill makes
+  positive, then the rest, each class in round-robin order), so one search
+  over the hosts with work gives the pick that the round's three candidate
+  sets gave in turn. The admissions, the allocation valid and the zero-fill
+  grant are formed host by host from the data select and each host's fit,
+  so no output waits for the start decision. The arbiter also prepares its
+  quota fit a cycle ahead (``fit_r``), a table per host of whether
   a head of one to five lines fits the quota in the next cycle, for each value
   of the next occupancy's two low bits, built from this cycle's occupancy and
   the host's own admitted line. A port's tracker frees at most two entries a
-  cycle, so the grant only looks the entry up. ``make synth-unit UNIT=clm_qos``
-  gives +198.7 ps at WC (``mask_r`` to ``o_adm_valid``, 21 cells) with 154,878
-  cells, and ``make synth-unit UNIT=clm_port_arb`` +244.6 ps with 16,627
-  cells (commit 9ab7fb0).
+  cycle, so the grant only looks the entry up. At commit 3c3c152 ``make
+  synth-unit UNIT=clm_qos`` gives +180.4 ps at WC with 142,457 cells. Its
+  worst path (20 cells) runs from a quota setting through the quota limits to
+  the fit table, not through a grant. With ``SYNTH_PARAMS='NUM_PORTS 2'``, the
+  size that is laid out, it gives +222.9 ps with 41,552 cells, the worst path
+  running from ``cur_offset_r`` to ``o_alloc``. ``make synth-unit
+  UNIT=clm_port_arb`` gave +244.6 ps with 16,627 cells at commit 9ab7fb0.
 * In the memory port the return grant only selects between tracker counts
   prepared from the heads of the return lists, so a read's tracker entry can
   still be freed in its grant cycle. Freeing it a cycle later holds every

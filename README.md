@@ -152,13 +152,14 @@ ps of slack under the layout's port delays, 876.2 ps between registers. The
 large build (`make synth-large`, commit 972ff86) has 3,906,277 cells and 235.9
 ps, 608.5 ps between registers, and its host port, synthesized alone, 173,790
 cells and 1,193.0 ps inside the unit. Against the per-unit port budgets of the
-layout, QoS keeps 198.7 ps, the memory port 208.1 ps, and the host port's read
-and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits 9ab7fb0,
-7f3ea14 and e771cd4). The RTL has not changed since commit 972ff86. The
-constraints have changed since only in the input minimum delay and the clock
-of feed-through paths, which leave setup on ideal clocks as it was, and the
-small build's netlist timed under the current constraints gives the same
-slack.
+layout, QoS keeps 180.4 ps, the memory port 208.1 ps, and the host port's read
+and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits 3c3c152,
+7f3ea14 and e771cd4). Since commit 972ff86 the RTL has changed only in the
+port arbiter, which ranks its hosts from registers (commit 3c3c152), and the
+two builds have not been synthesized again since. The constraints have changed
+since only in the input minimum delay and the clock of feed-through paths,
+which leave setup on ideal clocks as it was, and the small build's netlist
+timed under the current constraints gives the same slack.
 Details are in [Colima-PMC synthesis and timing](doc/synthesis.rst).
 
 `make gates` passed on the small build's netlist of commit 972ff86 (665,538
