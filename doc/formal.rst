@@ -306,8 +306,10 @@ Results
 -------
 
 Times are from one ``make formal`` run with four jobs in parallel, except
-those of ``clm_port_arb``, which come from runs of that proof alone after
-commit 9ab7fb0, on the same machine while other runs loaded it. Wall is
+those of ``clm_port_arb``, which come from one run of ``formal/run.sh`` for
+that proof alone under ``nice -n 10``, with the ranked arbiter of commit
+3c3c152, on the same machine while layout and test runs loaded it (load
+average 20 to 25 on its 8 cores). Wall is
 wall-clock seconds, and CPU is the process time that SymbiYosys reports for
 the task's tools. Induction depth is the k of k-induction. A bounded result
 covers every input sequence of that many cycles from reset and nothing beyond.
@@ -383,13 +385,13 @@ covers every input sequence of that many cycles from reset and nothing beyond.
    * - ``clm_port_arb small``
      - 4 hosts
      - proved, induction depth 2
-     - 252 s
-     - 39 s
+     - 194 s
+     - 31 s
    * - ``clm_port_arb large``
      - 16 hosts
-     - bounded, depth 6
-     - 519 s
-     - 246 s
+     - bounded, depth 6 (ABC ``bmc3``)
+     - 555 s
+     - 115 s
    * - ``clm_maint small``
      - 4 hosts, 2 ports (the small build), any extent size
      - proved, induction depth 10
@@ -590,6 +592,37 @@ the tree whose table ignored the host's own line, the lemma failed in the
 props testbench and in a bounded run of the small task (step 3 of 5). With the
 lemma, ``formal/run.sh`` proved the small task by induction at depth 2 and
 bounded the large task at depth 6 (Results).
+
+The large task of ``clm_port_arb`` runs in ABC (``abc dc2; bmc3``), and the
+small task stays in smtbmc with bitwuzla, whose k-induction it needs. With the
+ranked arbiter, the large task in smtbmc with bitwuzla once took 892 s wall
+(179 s CPU) on a loaded machine, against the 900 s time-out of
+``formal/run.sh``. The engines below ran the large task alone under
+``nice -n 10`` at the same depth and with the same 8 assertions and 8
+assumptions, two to four side by side on the machine loaded by layout and test
+runs (load average 19 to 25 on 8 cores). Times are wall and CPU seconds.
+
+=============================  ===================  ==================  ==========================
+Engine                         Wall                 CPU                 Result
+=============================  ===================  ==================  ==========================
+``smtbmc bitwuzla``            664, 760             148, 154            pass
+``smtbmc yices``               601, 656             113, 120            pass
+``smtbmc boolector``           1,453                                    not finished, stopped
+``btor btormc``                841                  150                 at bound 5 of 6, stopped
+``smtbmc --syn bitwuzla``      839                  50                  still in synthesis, stopped
+``abc bmc3``                   632, 684             129, 136            pass
+``abc scorr; dc2; bmc3``       824                  137                 pass
+``abc dc2; dc2; bmc3``         598                  103                 pass
+``abc dc2; bmc3``              589, 614             103, 102            pass
+=============================  ===================  ==================  ==========================
+
+``abc dc2; bmc3`` needs about 30% less CPU than bitwuzla, half of it in
+Yosys writing the AIG model (about 50 s CPU, 260 s to 310 s wall under this
+load), but on this machine the task still takes more than half of the
+time-out. In runs of the arbiter at 4 hosts to depth 6 with a probe that
+asserts that a free-running counter differs from N, bitwuzla, yices and ABC
+with and without ``dc2`` all failed at N = 4 in step 5 and passed at N = 5,
+so the engines check the same steps.
 
 The zero-fill properties were shown to fail under the deliberate faults
 below, each applied alone to a copy of the RTL. Every copy was run four ways:

@@ -9,7 +9,9 @@ large: mode bmc
 large: depth 6
 
 [engines]
-smtbmc bitwuzla
+small: smtbmc bitwuzla
+# the bounded task runs in ABC, whose bmc3 needs about 30% less CPU than smtbmc with bitwuzla here
+large: abc dc2; bmc3
 
 [script]
 small: read_slang -D FORMAL -G NUM_HOSTS=4 clm_pkg.sv clm_rr_arb.sv clm_port_arb.sv clm_port_arb_props.sv --top clm_port_arb_props

@@ -13,7 +13,7 @@ export TMPDIR=/tmp
 limit=${FORMAL_TIMEOUT:-900}
 jobs=${FORMAL_JOBS:-4}
 
-for tool in sby yosys yosys-smtbmc bitwuzla; do
+for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla; do
   command -v "$tool" > /dev/null || { echo "formal: $tool not found" >&2; exit 1; }
 done
 

@@ -104,10 +104,10 @@ make lint test elab coverage formal mutants
 | `make pnr` | layout unit by unit, see [doc/layout.rst](doc/layout.rst) | no |
 
 The CI tools are Verilator 5.052 with `verilator_coverage`, slang, Yosys with
-read_slang, SymbiYosys with bitwuzla, and Verible. `make synth`, `make gates`
-and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`) with the ASAP7
-platform, `make gates` needs Icarus Verilog and Yosys with `yosys-abc`, and
-`make eqy` needs eqy.
+read_slang, SymbiYosys with bitwuzla and ABC (`yosys-abc`), and Verible.
+`make synth`, `make gates` and `make pnr` need the OpenROAD flow scripts
+(`FLOW_HOME`) with the ASAP7 platform, `make gates` needs Icarus Verilog and
+Yosys with `yosys-abc`, and `make eqy` needs eqy.
 
 ## Results
 
@@ -212,7 +212,7 @@ reached -13.1 ps at `o_alloc` when the run was stopped.
 | Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count. The tracker reached 9.7 GB and the return path 9.8 GB in the first pass, past what the build machine holds beside other runs. That return path run was on a 150 um die set by 2,432 tracker-entry pins it never read. It now takes only the entry fields it reads, 2,303 pins in all, and is sized by its cells (an 88 um die). |
 | CI time | The last `.ci/run` took 1,578 s (26 minutes), within the half-hour aim, with lint, test and elab over their ten-minute aim. On the same machine shared with layout runs an earlier run took 2,562 s and four rows passed their wall-clock time-outs, since raised to about three times their loaded run time. |
 | Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`scripts/` and `syn/sta.tcl`) come to 1,171 lines, most of them checks that fail on a missing file, section or line. |
-| Port arbiter proof near its time-out | The large task of `formal/clm_port_arb.sby` took 190 s in the last `.ci/run` but 519 s on a more loaded machine, against the 900 s limit of `formal/run.sh`. |
+| Port arbiter proof near its time-out | With the ranked arbiter (commit 3c3c152) the large task of `formal/clm_port_arb.sby` took 892 s in smtbmc with bitwuzla on a loaded machine, against the 900 s limit of `formal/run.sh`. It now runs in ABC (`abc dc2; bmc3`) at the same depth, which needs about 30% less CPU, and took 555 s (115 s CPU) under `nice -n 10` on a machine loaded by layouts, where bitwuzla took 664 s, so a more loaded machine can still reach the limit. See [Colima-PMC formal verification](doc/formal.rst). |
 
 Release 1.0 is not marked. A release passes `make pnr`, and the layout above
 is incomplete.
