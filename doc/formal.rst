@@ -308,7 +308,7 @@ Results
 Times are from one ``make formal`` run with four jobs in parallel, except
 those of ``clm_port_arb``, which come from one run of ``formal/run.sh`` for
 that proof alone under ``nice -n 10``, with the ranked arbiter of commit
-3c3c152, on the same machine while layout and test runs loaded it (load
+eb3c8db, on the same machine while layout and test runs loaded it (load
 average 20 to 25 on its 8 cores). Wall is
 wall-clock seconds, and CPU is the process time that SymbiYosys reports for
 the task's tools. Induction depth is the k of k-induction. A bounded result

@@ -158,7 +158,7 @@ synthesis step of ``make pnr-clm_host_lists``.
 ====================  ======  ====================================================  =======
 Unit                  Slack   Worst path                                            Commit
 ====================  ======  ====================================================  =======
-``clm_qos``           180.4   ``i_qos`` to ``g_port[6].u_port_arb/fit_r``           3c3c152
+``clm_qos``           180.4   ``i_qos`` to ``g_port[6].u_port_arb/fit_r``           eb3c8db
 ``clm_mem_port``      208.1   ``i_alloc`` to ``u_tracker/issued_r``                 7f3ea14
 ``clm_extent_map``    903.2   not recorded                                          d7f50c2
 ``clm_host_port``     -114.1  ``i_ret`` to ``u_rd/u_order/next_r``                  e17a26a
@@ -181,7 +181,7 @@ The RTL keeps these paths short in the following ways.
   a head of one to five lines fits the quota in the next cycle, for each value
   of the next occupancy's two low bits, built from this cycle's occupancy and
   the host's own admitted line. A port's tracker frees at most two entries a
-  cycle, so the grant only looks the entry up. At commit 3c3c152 ``make
+  cycle, so the grant only looks the entry up. At commit eb3c8db ``make
   synth-unit UNIT=clm_qos`` gives +180.4 ps at WC with 142,457 cells. Its
   worst path (20 cells) runs from a quota setting through the quota limits to
   the fit table, not through a grant. With ``SYNTH_PARAMS='NUM_PORTS 2'``, the
