@@ -217,7 +217,7 @@ memory.
    ``clm_pull_net``, small build, , , , , "no final figures, stopped in placement", 5a4ecde
    ``clm_extent_map``, large build, , , , , not yet laid out under the current constraints,
    ``clm_tracker``, ``NUM_HOSTS`` 16, , , , , not yet laid out under the current constraints,
-   ``clm_mem_port_wr``, ``DEV_AW`` 42, , , , "1,514 at 60% of the first pass", "no final figures, stopped in detailed routing", 5a4ecde
+   ``clm_mem_port_wr``, ``DEV_AW`` 42, "16,132", 359.2 / 821.1, 61.3 / 19.0, "0, 0", pass, f375fb2
    ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, , , , , not yet laid out under the current constraints,
    ``clm_host_rd``, large build, , , , , not yet laid out under the current constraints,
    ``clm_host_wr``, ``NUM_PORTS`` 8, , , , , not yet laid out under the current constraints,

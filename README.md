@@ -153,9 +153,9 @@ large build (`make synth-large`, commit 972ff86) has 3,906,277 cells and 235.9
 ps, 608.5 ps between registers, and its host port, synthesized alone, 173,790
 cells and 1,193.0 ps inside the unit. Against the per-unit port budgets of the
 layout, QoS keeps 180.4 ps, the memory port 208.1 ps, and the host port's read
-and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits 3c3c152,
+and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits eb3c8db,
 7f3ea14 and e771cd4). Since commit 972ff86 the RTL has changed only in the
-port arbiter, which ranks its hosts from registers (commit 3c3c152), and the
+port arbiter, which ranks its hosts from registers (commit eb3c8db), and the
 two builds have not been synthesized again since. The constraints have changed
 since only in the input minimum delay and the clock of feed-through paths,
 which leave setup on ideal clocks as it was, and the small build's netlist
@@ -174,32 +174,31 @@ by unit from one configuration and one SDC, as
 [Colima-PMC layout](doc/layout.rst) explains. Every port delay is taken from
 the clock pin of one of the unit's own registers (commit 0de7e0e), inputs have
 a minimum delay of 30 ps (commit e5059db), and feed-through paths are timed on
-a virtual clock (commit 5a4ecde). The RTL of the units below has not changed
-since commit 0de7e0e. A unit laid out before the last constraint change was
-timed again on its routed database under the current constraints
-(`make pnr-retime-<unit>`), and the table gives those figures. Slack in ps:
+a virtual clock (commit 5a4ecde). The constraints have not changed since, and
+no unit's RTL has changed since the commit it was laid out at, except for
+assertions, which synthesis leaves out. A unit laid out before the last
+constraint change was timed again on its routed database under the current
+constraints (`make pnr-retime-<unit>`), and the table gives those figures.
+Slack in ps:
 
 | Unit | Size | Laid out at | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
 |---|---|---|---|---|---|---|---|
 | `clm_maint` | large build | 972ff86, timed again | 11,021 | 314.3 / 792.5 | 82.2 / 15.6 | 0, 0 | pass |
 | `clm_ret_xbar` | small build | 5a4ecde | 7,721 | 460.6 / 834.9 | 58.4 / 18.6 | 0, 0 | pass |
+| `clm_mem_port_wr` | `DEV_AW` 42 | f375fb2 | 16,132 | 359.2 / 821.1 | 61.3 / 19.0 | 0, 0 | pass |
 | `clm_host_order` | large build | 0de7e0e, timed again | 6,759 | 253.8 / 720.0 | 74.4 / 19.4 | 0, 0 | pass |
 | `clm_host_req` | large build | 5a4ecde | 9,425 | 80.5 / 690.2 | 53.0 / 23.0 | 0, 0 | pass |
 | `clm_host_decode` | `FMAP_ENTRIES` 2048 | 972ff86, timed again | 8,543 | 45.9 / 672.6 | 67.4 / 20.6 | 0, 0 | pass |
 
-The other ten units have no final figures under these constraints. The runs
-of QoS, the memory port's write path and the pull network were stopped
-unfinished, and management, the extent map, the tracker, the return path and
-the host port's read path, write path and request lists have not been laid
-out under them. QoS at two ports was -56.6 ps at WC after placement, +8.6 ps
-after clock tree repair and -45.4 ps after global routing, where repair had
-reached -13.1 ps at `o_alloc` when the run was stopped.
+The other nine units have no final figures under these constraints:
+QoS, management, the pull network, the extent map, the tracker, the return
+path and the host port's read path, write path and request lists.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Five units pass `make pnr` under the current constraints and ten have no final figures yet, see the table above and [Colima-PMC layout](doc/layout.rst). |
+| Layout incomplete | Six units pass `make pnr` under the current constraints and nine have no final figures yet, see the table above and [Colima-PMC layout](doc/layout.rst). |
 | QoS misses setup at two ports | `clm_qos` at two ports is -56.6 ps at WC after placement and -45.4 ps after global routing (`i_zero_valid` to `o_alloc` and `o_adm_valid`, within the cycle), and global-route repair had reached -13.1 ps when the run was stopped. A run of the ranked arbiter (branch `qos-ranked-arbiter`, not merged) was -41.2 ps after placement. |
 | Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. |
 | Thin margins in the release tests | The large build's `release_load` keeps 81.6% and `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
@@ -212,7 +211,7 @@ reached -13.1 ps at `o_alloc` when the run was stopped.
 | Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count. The tracker reached 9.7 GB and the return path 9.8 GB in the first pass, past what the build machine holds beside other runs. That return path run was on a 150 um die set by 2,432 tracker-entry pins it never read. It now takes only the entry fields it reads, 2,303 pins in all, and is sized by its cells (an 88 um die). |
 | CI time | The last `.ci/run` took 1,578 s (26 minutes), within the half-hour aim, with lint, test and elab over their ten-minute aim. On the same machine shared with layout runs an earlier run took 2,562 s and four rows passed their wall-clock time-outs, since raised to about three times their loaded run time. |
 | Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`scripts/` and `syn/sta.tcl`) come to 1,171 lines, most of them checks that fail on a missing file, section or line. |
-| Port arbiter proof near its time-out | With the ranked arbiter (commit 3c3c152) the large task of `formal/clm_port_arb.sby` took 892 s in smtbmc with bitwuzla on a loaded machine, against the 900 s limit of `formal/run.sh`. It now runs in ABC (`abc dc2; bmc3`) at the same depth, which needs about 30% less CPU, and took 555 s (115 s CPU) under `nice -n 10` on a machine loaded by layouts, where bitwuzla took 664 s, so a more loaded machine can still reach the limit. See [Colima-PMC formal verification](doc/formal.rst). |
+| Port arbiter proof near its time-out | With the ranked arbiter (commit eb3c8db) the large task of `formal/clm_port_arb.sby` took 892 s in smtbmc with bitwuzla on a loaded machine, against the 900 s limit of `formal/run.sh`. It now runs in ABC (`abc dc2; bmc3`) at the same depth, which needs about 30% less CPU, and took 555 s (115 s CPU) under `nice -n 10` on a machine loaded by layouts, where bitwuzla took 664 s, so a more loaded machine can still reach the limit. See [Colima-PMC formal verification](doc/formal.rst). |
 
 Release 1.0 is not marked. A release passes `make pnr`, and the layout above
 is incomplete.
