@@ -154,9 +154,11 @@ ps, 608.5 ps between registers, and its host port, synthesized alone, 173,790
 cells and 1,193.0 ps inside the unit. Against the per-unit port budgets of the
 layout, QoS keeps 180.4 ps, the memory port 208.1 ps, and the host port's read
 and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits eb3c8db,
-7f3ea14 and e771cd4). Since commit 972ff86 the RTL has changed only in the
-port arbiter, which ranks its hosts from registers (commit eb3c8db), and the
-two builds have not been synthesized again since. The constraints have changed
+7f3ea14 and e771cd4). Since commit 972ff86 the RTL has changed in the
+port arbiter, which ranks its hosts from registers (commit eb3c8db), and in the
+memory port, whose return path takes only the tracker entry fields it reads
+(commit d5b01c1), and the two builds and `make gates` have not been run again
+since. The constraints have changed
 since only in the input minimum delay and the clock of feed-through paths,
 which leave setup on ideal clocks as it was, and the small build's netlist
 timed under the current constraints gives the same slack.
