@@ -1,5 +1,4 @@
 rtl/clm_pkg.sv
-rtl/clm_rr_arb.sv
 rtl/clm_qos_bucket.sv
 rtl/clm_qos_level.sv
 rtl/clm_port_arb.sv
