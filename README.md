@@ -210,7 +210,7 @@ path and the host port's read path, write path and request lists.
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
 | Scoreboard limits after HOST_DOWN | The testbench sees the start of HOST_DOWN only at a withdrawn R or B, a burst cut short or a ready held low with room in its input register, so for a busy or capped host it passes any R, B or ready that follows the usual rules until the command's response is read. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
-| Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count. The tracker reached 9.7 GB and the return path 9.8 GB in the first pass, past what the build machine holds beside other runs. That return path run was on a 150 um die set by 2,432 tracker-entry pins it never read. It now takes only the entry fields it reads, 2,303 pins in all, and is sized by its cells (an 88 um die). |
+| Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count. The tracker needs more than 10 GB in its second pass (its run at commit f375fb2 was stopped there by the build machine's memory at 10.4 GB, with three other layouts running, after a first pass that ended with 7,130 violations at a 9.8 GB peak), and the return path reached 9.8 GB in its first pass on its earlier die. That return path run was on a 150 um die set by 2,432 tracker-entry pins it never read. It now takes only the entry fields it reads, 2,303 pins in all, and is sized by its cells (an 88 um die). |
 | CI time | The last `.ci/run` took 1,578 s (26 minutes), within the half-hour aim, with lint, test and elab over their ten-minute aim. On the same machine shared with layout runs an earlier run took 2,562 s and four rows passed their wall-clock time-outs, since raised to about three times their loaded run time. |
 | Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`scripts/` and `syn/sta.tcl`) come to 1,171 lines, most of them checks that fail on a missing file, section or line. |
 | Port arbiter proof near its time-out | With the ranked arbiter (commit eb3c8db) the large task of `formal/clm_port_arb.sby` took 892 s in smtbmc with bitwuzla on a loaded machine, against the 900 s limit of `formal/run.sh`. It now runs in ABC (`abc dc2; bmc3`) at the same depth, which needs about 30% less CPU, and took 555 s (115 s CPU) under `nice -n 10` on a machine loaded by layouts, where bitwuzla took 664 s, so a more loaded machine can still reach the limit. See [Colima-PMC formal verification](doc/formal.rst). |
