@@ -107,7 +107,9 @@ prints ``PASS <name>`` and the counts of its cover points.
        read of the host is unanswered, and AWREADY while at most one write is,
        because the input register then has room. The check is off for a host
        that is down, for a host from its HOST_UP until the response is read,
-       and for a host that has been given a cap since reset.
+       and for a host that has been given a nonzero cap. It is on again from
+       cycle T + 4 of a SET_QOS with a cap of 0 that is answered OK, with T
+       the last cycle in which the executor can take it.
    * - Load level
      - In ``random``, ``mem_util``, ``mem_util_mixed``, ``fairness_64``,
        ``fairness_256``, ``release_load`` and ``release_load_one_port``, the
@@ -122,18 +124,22 @@ prints ``PASS <name>`` and the counts of its cover points.
        memory port and the host, plus 64 tracker entries while a zero-fill may
        run. Every threshold set that may have been in force in those cycles is
        allowed.
+   * - Executor timing
+     - The testbench bounds the cycle T in which the executor takes each
+       command from the executor's cycle table, the command queue and the
+       pops of the response FIFO, as described below. Every read of STATUS
+       must show a response level within those bounds, and a response must
+       not be read before its cycle T plus its table cycles.
    * - HOST_DOWN
-     - The host port may stop in any one cycle after the write of CMD, but not
-       while the responses of the commands ahead of it fill the response FIFO,
-       and until then every other check holds. The stop may withdraw a held R
-       or B or end a burst early, and from that cycle no ready, R or B
-       appears. A ready that the ready check requires high and that is low in
-       that window is taken as the stop, and outside it fails. The stop must
-       come by the cycle in which the testbench reads the command's response
-       or completion record, and a refused HOST_DOWN must not stop the port.
-       Requests unanswered at the stop may be dropped. At the completion no
-       access of the host is outstanding at any memory port and none appears
-       later.
+     - The host port stops in cycle S = T + 2. Up to cycle S - 1 every check
+       of an up port holds, and a sign of the stop (a withdrawn R or B, a
+       burst cut short, or a ready that the ready check requires high held
+       low) fails. From cycle S until HOST_UP, AWREADY, WREADY, ARREADY,
+       RVALID and BVALID must all be low. A sign seen while S is still
+       bounded is checked again once the bounds close in. A refused
+       HOST_DOWN must not stop the port. Requests handshaken by cycle S - 1
+       and unanswered may be dropped. At the completion no access of the host
+       is outstanding at any memory port and none appears later.
    * - Release and zero-fill
      - An owner release writes every line of the extent once per pass, a
        second pass follows an error, and the completion status follows the
@@ -294,6 +300,13 @@ examples of the interface specification and needs no design.
        reads. The requests taken in the first 64 cycles after an idle spell
        that fills the bucket, and the lines taken and delivered over 4,096 or
        8,192 cycles, must lie within the bounds of the token bucket rule.
+   * - ``qos_cap_zero``
+     - Nine four-line reads at a cap of 1 leave the bucket about four lines in
+       debt, and one more read waits with ARREADY low. A SET_QOS with a cap of
+       0, taken in cycle T, must leave ARREADY low in cycle T + 3 and raise it
+       in cycle T + 4. A cap of 1 set afterwards must start from a full
+       bucket, so that 32 to 36 single-line reads are taken in its first 200
+       cycles.
    * - ``qos_weights``
      - Two hosts at weights 1:3, then three at 1:2:5, keep 64 single-line
        reads outstanding on one port with memory at a fixed 30-cycle latency.
@@ -319,6 +332,15 @@ examples of the interface specification and needs no design.
        completion record has been read, and of a host with reads at memory
        whose completion record is read while the response interrupt is
        disabled. Both responses must be OK.
+   * - ``host_down_cycles``
+     - HOST_DOWN of an idle host with the executor idle, twice, with STATUS
+       read in cycles T + 3 and T + 4. It must be taken in cycle A + 1, where
+       A is the access phase of its CMD write, and the response level must be
+       0 and then 1. HOST_DOWN is then queued behind SET_WINDOW of another
+       host that leaves three windows of ways 3 and one of ways 1 (73 cycles),
+       SET_QOS (3) and ADD_EXTENT (12), and must be taken in cycle
+       A + 1 + 88, where A is the access phase of the CMD write of SET_WINDOW.
+       The port of the idle host must stop in exactly cycle T + 2 each time.
    * - ``churn``
      - Random traffic of every host (reads, writes, narrow and multi-line
        bursts, reused IDs, illegal requests) while the fabric manager issues
@@ -371,6 +393,13 @@ reports each point as hit or missed, and a missed point fails the target.
        ``host_down.complete``, ``host_down.stop_seen_ready``,
        ``host_down.read_ordered``
      - ``owner_down``, ``commands``, ``hostdown_queue_full``, ``churn``
+   * - Executor timing
+     - ``host_down.exact`` (T of a HOST_DOWN known to the cycle),
+       ``host_down.stop_exact`` (the port held stopped from an exact S),
+       ``host_down.queued_exact`` (exact T behind commands ahead),
+       ``host_down.after_full_fifo`` (exact T set by a pop of a full response
+       FIFO), ``command.level_exact`` (a STATUS read with one level allowed)
+     - ``host_down_cycles``, ``host_down_live``
    * - Errors and log
      - ``read.isolation``, ``write.isolation``, ``read.poison``,
        ``read.memory_error``, ``write.memory_error``, ``zero_fill.error``,
@@ -379,6 +408,10 @@ reports each point as hit or missed, and a missed point fails the target.
    * - QoS limits
      - ``qos.cap_measured``, ``qos.quota_reached``
      - ``commands``
+   * - Cap of 0
+     - ``qos.cap_zero_ready`` (the ready check back on for a capped host),
+       ``qos.cap_zero_in_debt``
+     - ``qos_cap_zero``
    * - Reset
      - ``reset.mid_traffic``, ``reset.first_cycle_access``,
        ``reset.half_sent_write``, ``memory.stray_r``, ``memory.stray_b``
@@ -469,13 +502,22 @@ reset with the block. On the first edge of the reset it takes that edge's
 handshakes and then drops every transfer it holds without a response, half-sent
 writes included, while a write whose AW and W had both arrived stays performed.
 
-The interface specification gives no bound from the write of CMD to the start
-of HOST_DOWN, because the executor may still be running earlier commands. The
-testbench sees the start only by a withdrawn R or B, a burst cut short, or a
-ready held low while its input register has room, which needs an idle or
-lightly loaded host without a cap. Otherwise an R, B or ready between the
-write of CMD and the read of the response is accepted when it follows the
-usual rules and no stop has been seen before it.
+The testbench computes the cycle T in which the executor takes each command
+from the executor timing of the interface specification. The lower bound is the
+latest of the cycle after the CMD write, the earliest cycle in which the command
+ahead leaves the executor, the cycle after the pop that leaves the response
+FIFO room, and the reset. The upper bound takes the latest cycle in which the
+command ahead leaves and the cycle in which INIT_DONE was read, and adds the
+cycles of every finished operation that may be taken ahead of the command (6
+for a release, 3 for HOST_DOWN). The testbench sees a finished operation only
+when its completion record is read, so an operation counts unless its record
+was read six cycles or more before the command's earliest T. A command whose
+response has not been read yet takes the cycles of every status it may get,
+except a HOST_DOWN of a host that is up, which can only be answered OK. A pop
+is taken to leave room from the next cycle, as a CMD write reaches the
+executor in the next cycle, because the specification gives no cycle for it.
+The bounds close in as responses and records are read. With no operation
+pending and every response ahead read, T is exact, and so is the stop.
 
 Memory reads of one line with equal data cannot be told apart, so a read
 dropped by HOST_DOWN is matched to memory reads only once no pending host read
@@ -487,18 +529,19 @@ A piece is admitted whole, so each piece of the read takes one memory read on
 every line or none. Accesses to a line are issued in admission order, so the
 memory read of a dropped line must also come before those of its host's later
 reads of the line and before every access of a request accepted at a host port
-more than four cycles after the stop (the cycle the stop was seen, or else the
-read of the response or completion record). The four cycles cover the rest of
-a five-line piece whose admission had started. Dropped reads take their memory
+more than three cycles after the stop (the latest cycle S can be, or the cycle
+a sign of the stop was seen if earlier), because the last line of a stopped
+host is admitted by cycle S + 3. Dropped reads take their memory
 reads in completion order and, within a host, in AR order. A memory read that
 an answered host read took by its data is handed to a dropped line when that
 host read can take another unclaimed read of the same write version instead.
 A memory read that no host read and no dropped read can claim fails the test at
-once, and a dropped read still waiting at the end fails it too. Two cases
+once, and a dropped read still waiting at the end fails it too. Three cases
 remain open. Spurious reads on every line of a piece that was never admitted,
 issued and completed within those bounds and ahead of every later access to
 those lines, are taken as the piece's own. The memory read of a dropped line is
 not checked to follow those of its host's earlier answered reads of the line.
+The pieces of a dropped write are not checked to reach memory whole.
 
 Where the interface specification leaves the outcome open, the model allows
 each outcome: a burst that is both illegal and outside a window may be answered

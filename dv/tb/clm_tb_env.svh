@@ -127,6 +127,7 @@ class clm_tb_env;
       if (value[0]) begin
         t_init = now;
         sb.ready_rule = 1;
+        sb.exec.init_seen(now);
       end else begin
         foreach (host[h])
         if (host[h].t_first_ready >= 0 && host[h].t_first_ready <= t_poll)

@@ -77,6 +77,7 @@ class clm_tb_fm;
   task automatic read(int addr, output bit [31:0] data, output bit slverr);
     lock();
     access (0, addr, 0, data, slverr);
+    if (addr == REG_STATUS && !slverr) sb.status_read(data);
     unlock();
   endtask
 
@@ -132,7 +133,7 @@ class clm_tb_fm;
       resp.opcode = int'(word[23:16]);
       for (int i = 0; i < 4; i++) access (0, REG_RESP_DATA0 + 4 * i, 0, resp.data[i], slverr);
       access (1, REG_RESP_POP, 1, unused, slverr);
-      sb.response_popped();
+      sb.response_popped(resp.status, resp.t_shown);
       resp.t = env.now;
       if (last_resp_tag >= 0 && resp.tag != (last_resp_tag + 1) % 256)
         sb.fail(
@@ -149,6 +150,7 @@ class clm_tb_fm;
       access (0, REG_COMP_DATA, 0, data, slverr);
       access (1, REG_COMP_POP, 1, unused, slverr);
       if (!comp[0]) sb.fail("INT_STATUS.COMP set with COMP.VALID clear");
+      sb.completion_read(int'(comp[15:8]), int'(comp[23:16]), t_shown);
       env.completion(int'(comp[7:4]), int'(comp[15:8]), int'(comp[23:16]), int'(comp[27:24]),
                      int'(data[13:0]), int'(data[26:16]), t_shown);
       comp_count++;
@@ -166,8 +168,6 @@ class clm_tb_fm;
     bit opens = cmd.opcode == OP_HOST_DOWN && h < model.num_hosts && model.host_state[h] == HOST_UP;
     // a HOST_DOWN for a host that is up opens its window at the CMD write
     if (opens) sb.clear_down_window(h);
-    // a cap may hold ready low from the command on, whatever its status
-    if (cmd.opcode == OP_SET_QOS && h < MAX_HOSTS && cmd.arg[2][15:0] != 0) sb.ever_capped[h] = 1;
     tag = tag_next;
     tag_next = (tag_next + 1) % 256;
     lock();
@@ -175,7 +175,7 @@ class clm_tb_fm;
     if (cmd.opcode != OP_READ_LOG)
       for (int i = 0; i < 4; i++) access (1, REG_ARG0 + 4 * i, cmd.arg[i], unused, slverr);
     access (1, REG_CMD, {16'b0, 8'(tag), 8'(cmd.opcode)}, unused, slverr);
-    if (!slverr) sb.command_taken(opens ? h : -1);
+    if (!slverr) sb.command_taken(cmd, tag, env.now, opens);
     unlock();
   endtask
 

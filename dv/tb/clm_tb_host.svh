@@ -117,9 +117,10 @@ class clm_tb_host;
     if (rst_n && ready_high && t_first_ready < 0) t_first_ready = now;
     if (rst_n && vif.arready && t_first_arready < 0) t_first_arready = now;
 
-    // Slave stability while stalled. Once HOST_DOWN has been written the port may stop in any
-    // cycle, which withdraws a held R or B or cuts a burst short, and from then on it shows no
-    // ready and returns nothing.
+    // Slave stability while stalled. In the cycles in which its HOST_DOWN can stop the port, a
+    // held R or B withdrawn or a burst cut short is the stop, and from then on the port shows no
+    // ready and no valid.
+    if (rst_n && !rst_seen) sb.stop_due(index);
     if (rst_n && !rst_seen && !sb.host_stopped[index]) begin
       bit r_withdrawn = r_stall && !vif.rvalid;
       bit r_cut = r_mid_burst && !vif.rvalid;
@@ -139,6 +140,9 @@ class clm_tb_host;
     if (sb.host_stopped[index] && ready_high)
       sb.fail($sformatf("host %0d: ready high while the host is down", index));
     if (rst_n && ready_high) sb.last_ready[index] = now;
+    if (rst_n && (vif.rvalid || vif.bvalid)) sb.last_valid[index] = now;
+    if (rst_n && sb.host_stopped[index] && (vif.rvalid || vif.bvalid))
+      sb.fail($sformatf("host %0d: RVALID or BVALID high while the host is down", index));
 
     if (vif.arvalid && !vif.arready) ar_stall_cycles++;
     if (vif.awvalid && !vif.awready) aw_stall_cycles++;

@@ -88,6 +88,7 @@ package clm_tb_pkg;
 
   `include "clm_tb_util.svh"
   `include "clm_tb_model.svh"
+  `include "clm_tb_exec.svh"
   `include "clm_tb_scoreboard.svh"
   `include "clm_tb_host.svh"
   `include "clm_tb_dram.svh"

@@ -201,8 +201,8 @@ localparam int LOG_SLACK = 64;
 // cycles a write line stays in the upper load-level count after its B reached memory and host
 localparam int LEVEL_FREE_SLACK = 4;
 
-// a piece of at most five lines whose admission has started by the stop ends four cycles later
-localparam int ADMIT_TAIL = 4;
+// a piece whose first line was admitted before the stop ends by the third cycle after it
+localparam int ADMIT_TAIL = 3;
 
 // a line count by cycle, one value per cycle in which it changed
 class clm_tb_count_trace;
@@ -293,24 +293,27 @@ class clm_tb_scoreboard;
   bit host_going_down[MAX_HOSTS];
   bit host_coming_up[MAX_HOSTS];
 
-  // ready rule: on from initialization, off for a host once a cap may have been set
+  // ready rule: on from initialization, off for a host once a cap may have been set, and on
+  // again from the fourth cycle after the executor takes a SET_QOS with a cap of 0
   bit ready_rule;
   bit ever_capped[MAX_HOSTS];
+  clm_tb_exec_cmd uncap_cmd[MAX_HOSTS];
+  longint uncap_seen[MAX_HOSTS];
+  string uncap_what[MAX_HOSTS];
 
-  // mailbox: commands taken and responses popped since reset
-  longint cmd_count;
-  longint pop_count;
+  // executor timing of the mailbox commands, and the last command written
+  clm_tb_exec exec;
+  clm_tb_exec_cmd last_cmd;
 
-  // HOST_DOWN window: the commands ahead of it, the first cycle after its CMD write in which the
-  // response fifo had room for it, the first cycle its response or completion was shown, a stop
-  // seen at the port before that, and the last R, B and ready of the host
-  longint down_index[MAX_HOSTS];
-  longint t_down_room[MAX_HOSTS];
+  // HOST_DOWN window: its command, the first cycle its response or completion was shown, a stop
+  // seen at the port, and the last R, B, ready and R or B valid of the host
+  clm_tb_exec_cmd down_cmd[MAX_HOSTS];
   longint t_down_shown[MAX_HOSTS];
   longint t_stop_seen[MAX_HOSTS];
   longint last_r[MAX_HOSTS];
   longint last_b[MAX_HOSTS];
   longint last_ready[MAX_HOSTS];
+  longint last_valid[MAX_HOSTS];
   int expect_level = -1;
 
   // load-level bounds per memory port: lines between their address handshake and their response
@@ -363,6 +366,8 @@ class clm_tb_scoreboard;
     this.num_ports = num_ports;
     last_log_ts = -1;
     last_log_source = -1;
+    exec = new();
+    exec.reset(0);
     clear_down_window();
     for (int p = 0; p < MAX_PORTS; p++) begin
       at_memory[p] = new();
@@ -466,10 +471,10 @@ class clm_tb_scoreboard;
       host_going_down[h] = 0;
       host_coming_up[h] = 0;
       ever_capped[h] = 0;
+      uncap_cmd[h] = null;
     end
     ready_rule = 0;
-    cmd_count  = 0;
-    pop_count  = 0;
+    exec.reset(t_release);
     clear_down_window();
     log_exp.delete();
     last_log_ts = -1;
@@ -1306,45 +1311,136 @@ class clm_tb_scoreboard;
   function void clear_down_window(int only = -1);
     for (int h = 0; h < MAX_HOSTS; h++) begin
       if (only >= 0 && h != only) continue;
-      down_index[h]   = -1;
-      t_down_room[h]  = -1;
+      down_cmd[h] = null;
       t_down_shown[h] = -1;
-      t_stop_seen[h]  = -1;
+      t_stop_seen[h] = -1;
       if (only >= 0) continue;
       last_r[h] = -1;
       last_b[h] = -1;
       last_ready[h] = -1;
+      last_valid[h] = -1;
     end
   endfunction
 
-  // The port of a host may stop from the cycle after the CMD write of its HOST_DOWN, and not
-  // while the responses of the commands ahead of it fill the response fifo, because the executor
-  // starts no command then.
+  // first and last cycle in which the port of host h can stop, NEVER while unknown
+  function longint stop_lo(int h);
+    return (down_cmd[h] == null) ? NEVER : clm_tb_later(down_cmd[h].t_lo, 2);
+  endfunction
+
+  function longint stop_hi(int h);
+    return (down_cmd[h] == null) ? NEVER : clm_tb_later(down_cmd[h].t_hi, 2);
+  endfunction
+
   function bit may_stop(int h);
-    return host_going_down[h] && t_down_room[h] >= 0 && now > t_down_room[h];
+    return host_going_down[h] && now >= stop_lo(h);
   endfunction
 
-  // the response fifo has room for the response of the command taken as number index
-  function bit response_room(longint index);
-    return index - pop_count < RESP_FIFO_DEPTH;
+  // the port of a host going down is stopped from the last cycle its stop can come in
+  function void stop_due(int h);
+    if (!host_going_down[h] || host_stopped[h] || now < stop_hi(h)) return;
+    host_stopped[h] = 1;
+    tally(down_cmd[h].exact() ? "host_down.stop_exact" : "host_down.stop_bounded");
   endfunction
 
-  // a command was taken into the queue; a HOST_DOWN that opens a window gives its host
-  function void command_taken(int down_host);
-    if (down_host >= 0) begin
-      down_index[down_host] = cmd_count;
-      if (response_room(cmd_count)) t_down_room[down_host] = now;
+  // a command was taken into the queue in cycle t_write; opens is set for a HOST_DOWN of a host
+  // that is up
+  function void command_taken(clm_tb_cmd_t cmd, int tag, longint t_write, bit opens);
+    clm_tb_exec_cmd c = exec.push(cmd, tag, t_write, opens ? ST_OK : -1);
+    int h = c.host;
+    last_cmd = c;
+    if (opens) down_cmd[h] = c;
+    if (c.opcode == OP_SET_QOS && h < MAX_HOSTS) begin
+      uncap_cmd[h]  = null;
+      uncap_seen[h] = -1;
+      if (cmd.arg[2][15:0] != 0) ever_capped[h] = 1;
+      else if (ever_capped[h]) uncap_cmd[h] = c;
     end
-    cmd_count++;
+    exec_changed();
   endfunction
 
-  // a response left the fifo, which may make room for a waiting HOST_DOWN
-  function void response_popped();
-    pop_count++;
-    for (int h = 0; h < MAX_HOSTS; h++) begin
-      if (down_index[h] < 0 || t_down_room[h] >= 0) continue;
-      if (response_room(down_index[h])) t_down_room[h] = now;
+  // the oldest response was read in cycle t_shown and popped now
+  function void response_popped(int status, longint t_shown);
+    string error;
+    clm_tb_exec_cmd c = exec.pop(status, t_shown, now, error);
+    if (error != "") fail(error);
+    if (c != null && c.opcode == OP_HOST_DOWN && c.host < MAX_HOSTS && c == down_cmd[c.host]) begin
+      bit waited = c.exact() && c.t_lo > c.t_write + 1;
+      if (c.exact()) tally("host_down.exact");
+      if (waited && (c.t_pop_ahead < 0 || c.t_lo > c.t_pop_ahead + 1))
+        tally("host_down.queued_exact");
+      if (waited && c.t_lo == c.t_pop_ahead + 1) tally("host_down.after_full_fifo");
     end
+    if (c != null && c.opcode == OP_SET_QOS && c.host < MAX_HOSTS && c == uncap_cmd[c.host]) begin
+      if (status == ST_OK) begin
+        if (uncap_seen[c.host] >= 0)
+          fail($sformatf(
+               "host %0d: %s at cycle %0d, after a cap of 0 took effect at cycle %0d",
+               c.host,
+               uncap_what[c.host],
+               uncap_seen[c.host],
+               clm_tb_later(
+                   c.t_hi, 4
+               )
+               ));
+        ever_capped[c.host] = 0;
+        tally("qos.cap_zero_ready");
+      end
+      uncap_cmd[c.host] = null;
+    end
+    exec_changed();
+  endfunction
+
+  // a completion record read in cycle t
+  function void completion_read(int tag, int opcode, longint t);
+    exec.completion(tag, opcode, t);
+    exec_changed();
+  endfunction
+
+  // Tighter bounds on a stop are checked against what the port did before they were known: no
+  // sign of a stop before the first cycle it can come in, and no ready or valid from the last.
+  function void exec_changed();
+    for (int h = 0; h < num_hosts; h++) begin
+      string  what[4] = '{"ready", "R", "B", "RVALID or BVALID"};
+      longint last[4] = '{last_ready[h], last_r[h], last_b[h], last_valid[h]};
+      if (!host_going_down[h] || down_cmd[h] == null) continue;
+      if (t_stop_seen[h] >= 0 && t_stop_seen[h] < stop_lo(h))
+        fail($sformatf(
+             "host %0d: the port stopped at cycle %0d, its HOST_DOWN stops it from cycle %0d",
+             h,
+             t_stop_seen[h],
+             stop_lo(
+                 h
+             )
+             ));
+      foreach (last[i])
+      if (last[i] >= stop_hi(h))
+        fail($sformatf(
+             "host %0d: %s at cycle %0d, its HOST_DOWN stops the port from cycle %0d",
+             h,
+             what[i],
+             last[i],
+             stop_hi(
+                 h
+             )
+             ));
+    end
+  endfunction
+
+  // STATUS read in the current cycle, its response level against the executor's cycles
+  function void status_read(bit [31:0] value);
+    int lo;
+    int hi;
+    int level = int'(value[11:8]);
+    exec.response_level(now, lo, hi);
+    if (level < lo || level > hi)
+      fail($sformatf(
+           "STATUS 0x%0h: %0d responses in the fifo, the executor's cycles give %0d to %0d",
+           value,
+           level,
+           lo,
+           hi
+           ));
+    if (lo == hi && exec.queue.size() > 0) tally("command.level_exact");
   endfunction
 
   // An input register with at most one request that has not been answered has room, so its
@@ -1353,8 +1449,13 @@ class clm_tb_scoreboard;
   function void ready_check(int h, bit arready, bit awready);
     int reads = 0;
     int writes = 0;
+    bit uncapping = 0;
     string what;
-    if (!ready_rule || ever_capped[h] || host_stopped[h] || host_coming_up[h]) return;
+    if (!ready_rule || host_stopped[h] || host_coming_up[h]) return;
+    if (ever_capped[h]) begin
+      if (uncap_cmd[h] == null || now < clm_tb_later(uncap_cmd[h].t_hi, 4)) return;
+      uncapping = 1;
+    end
     if (!arready) reads = open_count(h, rd_q);
     if (!awready) writes = open_count(h, wr_q);
     if (!arready && reads <= 1) what = $sformatf("ARREADY low with %0d reads open", reads);
@@ -1363,6 +1464,12 @@ class clm_tb_scoreboard;
     if (may_stop(h)) begin
       port_stopped(h, what);
       tally("host_down.stop_seen_ready");
+    end else if (uncapping) begin
+      // the SET_QOS may still be refused, so the sign is kept until its status is read
+      if (uncap_seen[h] < 0) begin
+        uncap_seen[h] = now;
+        uncap_what[h] = what;
+      end
     end else begin
       fail($sformatf("host %0d: %s, so its input register has room", h, what));
     end
@@ -1439,6 +1546,7 @@ class clm_tb_scoreboard;
     longint t_stop = (t_down_shown[req.host] >= 0) ? t_down_shown[req.host] : now;
     if (t_stop_seen[req.host] >= 0 && t_stop_seen[req.host] < t_stop)
       t_stop = t_stop_seen[req.host];
+    if (stop_hi(req.host) < t_stop) t_stop = stop_hi(req.host);
     if (!req.maybe_dropped)
       fail($sformatf("%s was accepted after HOST_DOWN and never answered", req.describe()));
     if (req.dec.kind != DEC_OK) expect_host_log(req, EVT_DECODE, 1);

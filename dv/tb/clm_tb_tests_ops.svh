@@ -1700,6 +1700,122 @@ class clm_tb_test_host_down_comp_first extends clm_tb_ops_base;
   endtask
 endclass
 
+// HOST_DOWN taken by an idle executor and behind commands of known cycles
+class clm_tb_test_host_down_cycles extends clm_tb_ops_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // writes a command and returns its executor entry without waiting for the response
+  task automatic push_only(int opcode, bit [31:0] arg0, bit [31:0] arg1, bit [31:0] arg2,
+                           bit [31:0] arg3, output clm_tb_cmd_t c, output int tag,
+                           output longint t_lo, output clm_tb_exec_cmd entry);
+    bit slverr;
+    c.opcode = opcode;
+    c.arg = '{arg0, arg1, arg2, arg3};
+    t_lo = env.now;
+    if (opcode == OP_HOST_DOWN) begin
+      sb.host_going_down[int'(arg0[3:0])] = 1;
+      model.propose(c, t_lo, fm.tag_next);
+    end
+    fm.push(c, tag, slverr);
+    check(!slverr, $sformatf("command 0x%02h refused with PSLVERR", opcode));
+    entry = sb.last_cmd;
+  endtask
+
+  task automatic settle_ok(clm_tb_cmd_t c, int tag, longint t_lo);
+    clm_tb_resp_t resp;
+    fm.wait_resp(tag, resp);
+    fm.settle(c, tag, t_lo, resp, ST_OK);
+  endtask
+
+  // STATUS read with its access phase in cycle t, from a falling edge
+  task automatic status_at(longint t, output bit [31:0] value);
+    while (env.now + 3 < t) @(negedge env.apb.clk);
+    fm.read_ok(REG_STATUS, value);
+    check(env.now == t, $sformatf("STATUS read in cycle %0d, meant for cycle %0d", env.now, t));
+  endtask
+
+  task automatic finish_down(int h, int tag);
+    clm_tb_op op = model.find_op(tag);
+    check(op != null, $sformatf("no operation for HOST_DOWN of host %0d", h));
+    if (op != null) wait_op(op, 5000, "HOST_DOWN of an idle host");
+    fm.host_up(h);
+  endtask
+
+  // The executor is idle, so HOST_DOWN is taken in the cycle after its CMD write, and STATUS is
+  // read in cycle T + offset.
+  task automatic down_alone(int h, int offset);
+    clm_tb_cmd_t down;
+    clm_tb_exec_cmd entry;
+    longint t_lo;
+    int tag;
+    bit [31:0] value;
+    fm.service_on = 0;
+    push_only(OP_HOST_DOWN, h, 0, 0, 0, down, tag, t_lo, entry);
+    check(entry.exact() && entry.t_lo == entry.t_write + 1, $sformatf(
+          "HOST_DOWN written in cycle %0d alone is taken in cycles %0d to %0d",
+          entry.t_write,
+          entry.t_lo,
+          entry.t_hi
+          ));
+    status_at(entry.t_lo + offset, value);
+    check(value[11:8] == ((offset >= 4) ? 1 : 0), $sformatf(
+          "STATUS 0x%0h in cycle T + %0d of HOST_DOWN", value, offset));
+    fm.service_on = 1;
+    settle_ok(down, tag, t_lo);
+    finish_down(h, tag);
+  endtask
+
+  // SET_WINDOW, SET_QOS and ADD_EXTENT queued ahead of HOST_DOWN, 73, 3 and 12 cycles
+  task automatic down_queued(int h, int g, int dx);
+    clm_tb_cmd_t cmds[4];
+    clm_tb_exec_cmd entries[4];
+    longint times[4];
+    int tags[4];
+    longint expected;
+    push_only(OP_SET_WINDOW, (1 << 16) | (3 << 8) | g, 'h230, 'h10, (12 << 8) | 1, cmds[0], tags[0],
+              times[0], entries[0]);
+    push_only(OP_SET_QOS, g, 1, 0, 64, cmds[1], tags[1], times[1], entries[1]);
+    push_only(OP_ADD_EXTENT, (1 << 8) | g, 0, dx, 0, cmds[2], tags[2], times[2], entries[2]);
+    push_only(OP_HOST_DOWN, h, 0, 0, 0, cmds[3], tags[3], times[3], entries[3]);
+    foreach (cmds[i]) settle_ok(cmds[i], tags[i], times[i]);
+    expected = entries[0].t_write + 1 + 73 + 3 + 12;
+    check(entries[0].exact() && entries[0].t_lo == entries[0].t_write + 1,
+          "SET_WINDOW with the executor idle is not taken in the cycle after its CMD write");
+    check(entries[3].exact() && entries[3].t_lo == expected, $sformatf(
+          "HOST_DOWN behind three commands is taken in cycles %0d to %0d, the table gives %0d",
+          entries[3].t_lo,
+          entries[3].t_hi,
+          expected
+          ));
+    check(entries[3].t_write + 1 < expected, "HOST_DOWN was not queued behind the commands");
+    fm.enable_interrupts((1 << INT_RESP) | (1 << INT_COMP));
+    finish_down(h, tags[3]);
+  endtask
+
+  task automatic body();
+    int h = host_five();
+    int g = (h == 1) ? 2 : 6;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(10, 30, 100);
+    window(h, 0, 'h100, 1);
+    env.map(h, 0, 20, 1);
+    for (int w = 0; w < 3; w++) window(g, w, 'h200 + 'h10 * w, 'h10, 3, 12, 0);
+    write_read(h, env.addr_of(h, 0, 64'h40), 1);
+
+    // response level in the cycle before the response and in its cycle
+    fm.enable_interrupts((1 << INT_RESP) | (1 << INT_COMP));
+    down_alone(h, 3);
+    down_alone(h, 4);
+
+    // completion records are read only after HOST_DOWN is settled, because it is settled last
+    fm.enable_interrupts(1 << INT_RESP);
+    down_queued(h, g, 21);
+    write_read(h, env.addr_of(h, 0, 64'h80), 2);
+  endtask
+endclass
+
 function automatic clm_tb_test clm_tb_create_ops_test(string name, clm_tb_env env);
   case (name)
     "host_down_live": begin
@@ -1784,6 +1900,10 @@ function automatic clm_tb_test clm_tb_create_ops_test(string name, clm_tb_env en
     end
     "host_down_comp_first": begin
       clm_tb_test_host_down_comp_first t = new(env);
+      return t;
+    end
+    "host_down_cycles": begin
+      clm_tb_test_host_down_cycles t = new(env);
       return t;
     end
     default: return clm_tb_create_qos_test(name, env);

@@ -692,6 +692,84 @@ class clm_tb_test_qos_zero_share extends clm_tb_qos_base;
   endtask
 endclass
 
+// a cap of 0 set while the bucket is in debt, and a cap set after it
+class clm_tb_test_qos_cap_zero extends clm_tb_qos_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // ARREADY in cycle t, read at the falling edge inside it
+  task automatic arready_at(int h, longint t, output bit ready);
+    while (env.now + 1 < t) @(negedge env.apb.clk);
+    ready = env.host[h].vif.arready;
+  endtask
+
+  task automatic body();
+    int h = pick_host(11, 1);
+    int burst = 200;
+    int tag;
+    bit slverr;
+    bit early;
+    bit late;
+    longint t_lo;
+    longint base;
+    clm_tb_cmd_t uncap;
+    clm_tb_exec_cmd entry;
+    clm_tb_resp_t resp;
+    real most;
+    real least;
+    env.start();
+    window(h, 0, 'h100, 1);
+    env.map(h, 0, 40, 1);
+    foreach (env.dram[p]) env.dram[p].configure(10, 10, 100);
+
+    // nine 4-line reads from a full bucket at 1/256 line a cycle leave it about 4 lines in debt
+    fm.set_qos(h, 1, 1, 64);
+    for (int i = 0; i < 9; i++) void'(env.host[h].read(i, env.addr_of(h, 0, 64'h100 * i), 3));
+    env.wait_host(h);
+    @(negedge env.apb.clk);
+    check(env.host[h].vif.arready == 0, "ARREADY high with the bucket in debt");
+
+    // one read waits with room in the input register, and the cap of 0 takes effect in T + 4
+    void'(env.host[h].read(0, env.addr_of(h, 0, 64'h1000)));
+    env.cycles(20);
+    check(env.host[h].accepted == 9, "a read was taken with the bucket in debt");
+    uncap.opcode = OP_SET_QOS;
+    uncap.arg = '{32'(h), 1, 0, 64};
+    t_lo = env.now;
+    fm.push(uncap, tag, slverr);
+    check(!slverr, "SET_QOS refused with PSLVERR");
+    entry = sb.last_cmd;
+    check(entry.exact() && entry.t_lo == entry.t_write + 1, $sformatf(
+          "SET_QOS written in cycle %0d alone is taken in cycles %0d to %0d",
+          entry.t_write,
+          entry.t_lo,
+          entry.t_hi
+          ));
+    arready_at(h, entry.t_lo + 3, early);
+    arready_at(h, entry.t_lo + 4, late);
+    check(!early, "ARREADY high in cycle T + 3 of a cap of 0, before the cap takes effect");
+    check(late, "ARREADY low in cycle T + 4 of a cap of 0 with room in the input register");
+    fm.wait_resp(tag, resp);
+    fm.settle(uncap, tag, t_lo, resp, ST_OK);
+    env.wait_host(h);
+    sb.tally("qos.cap_zero_in_debt");
+
+    // a cap set later starts from a full bucket of 32 lines
+    fm.set_qos(h, 1, 1, 64);
+    base = env.host[h].accepted;
+    for (int i = 0; i < 40; i++) void'(env.host[h].read(i % 16, env.addr_of(h, 0, 64'h40 * i)));
+    while (env.host[h].accepted == base) @(posedge env.apb.clk);
+    env.cycles(burst - 1);
+    most  = real'($floor((real'(BUCKET_DEPTH) + real'(burst + 2)) / 256.0)) + 4.0;
+    least = real'($ceil((real'(BUCKET_DEPTH) + real'(burst - 2) - 257.0) / 256.0));
+    in_band($sformatf("reads taken in the first %0d cycles of a cap set after a cap of 0", burst),
+            real'(env.host[h].accepted - base), least, most);
+    fm.set_qos(h, 1, 0, 64);
+    env.wait_host(h);
+  endtask
+endclass
+
 function automatic clm_tb_test clm_tb_create_qos_test(string name, clm_tb_env env);
   case (name)
     "qos_quota": begin
@@ -700,6 +778,10 @@ function automatic clm_tb_test clm_tb_create_qos_test(string name, clm_tb_env en
     end
     "qos_quota_change": begin
       clm_tb_test_qos_quota_change t = new(env);
+      return t;
+    end
+    "qos_cap_zero": begin
+      clm_tb_test_qos_cap_zero t = new(env);
       return t;
     end
     "qos_cap": begin

@@ -1,0 +1,248 @@
+// a cycle bound that is not known yet
+localparam longint NEVER = 64'h0FFF_FFFF_FFFF_FFFF;
+
+// executor cycles of a finished operation, at most (a sharer release)
+localparam int FINISH_CYCLES_MAX = 6;
+
+// windows counted by SET_WINDOW
+localparam int EXEC_WINDOWS = 7;
+
+function automatic longint clm_tb_later(longint t, longint cycles);
+  return (t >= NEVER) ? NEVER : t + cycles;
+endfunction
+
+function automatic longint clm_tb_max(longint a, longint b);
+  return (a > b) ? a : b;
+endfunction
+
+class clm_tb_exec_cmd;
+  int opcode;
+  int host;
+  int tag;
+  bit [31:0] arg[4];
+  longint index;
+  longint t_write;
+  int status = -1;
+  int cycles_lo;
+  int cycles_hi;
+  longint t_lo = NEVER;
+  longint t_hi = NEVER;
+  longint t_comp = -1;
+  longint t_pop_ahead = -1;
+
+  function bit exact();
+    return t_lo == t_hi && t_hi < NEVER;
+  endfunction
+
+  function bit may_finish();
+    return opcode inside {OP_HOST_DOWN, OP_RELEASE_EXTENT} && status inside {-1, ST_OK};
+  endfunction
+
+  function int finish_cycles();
+    return (opcode == OP_HOST_DOWN) ? 3 : FINISH_CYCLES_MAX;
+  endfunction
+endclass
+
+// The cycle in which the executor takes each command, bounded from both sides. The lower bound
+// takes no finished operation. The upper bound takes every operation that may have finished ahead
+// of the command, because the testbench sees a finished operation only when its completion record
+// is read, and a command whose status is not read yet takes the cycles of every status it may get.
+class clm_tb_exec;
+  clm_tb_exec_cmd queue[$];
+  clm_tb_exec_cmd started[$];
+  longint pops[longint];
+  longint count;
+  longint popped;
+  longint free_lo;
+  longint free_hi;
+  longint init_lo;
+  longint init_hi;
+  int ways[MAX_HOSTS][EXEC_WINDOWS];
+
+  function void reset(longint t_release);
+    queue.delete();
+    started.delete();
+    pops.delete();
+    count   = 0;
+    popped  = 0;
+    free_lo = t_release;
+    free_hi = t_release;
+    init_lo = t_release;
+    init_hi = NEVER;
+    foreach (ways[h, w]) ways[h][w] = 0;
+  endfunction
+
+  function void init_seen(longint t);
+    init_hi = t;
+    update();
+  endfunction
+
+  // SET_WINDOW with OK, with the windows of its host after the update
+  function int window_cycles(clm_tb_exec_cmd c);
+    int w = int'(c.arg[0][10:8]);
+    int cycles = 21;
+    if (w < EXEC_WINDOWS) ways[c.host][w] = c.arg[0][16] ? int'(c.arg[3][4:0]) : 0;
+    for (int i = 0; i < EXEC_WINDOWS; i++) begin
+      if (ways[c.host][i] inside {1, 2, 4, 8, 16}) cycles += 4;
+      else if (ways[c.host][i] inside {3, 6, 12}) cycles += 16;
+    end
+    return cycles;
+  endfunction
+
+  // cycles from taking the command to the next take, by status (-1 before it is read)
+  function void table_cycles(clm_tb_exec_cmd c);
+    int lo = 3;
+    int hi = 3;
+    case (c.opcode)
+      OP_READ_LOG, OP_HOST_DOWN, OP_HOST_UP: begin
+        if (c.status == ST_OK) lo = 4;
+        if (c.status inside {-1, ST_OK}) hi = 4;
+      end
+      OP_ADD_EXTENT, OP_SHARE_EXTENT, OP_RELEASE_EXTENT: begin
+        case (c.status)
+          ST_BAD_ARG: ;
+          ST_BUSY: hi = 11;
+          ST_NOT_MAPPED: begin
+            lo = 7;
+            hi = 7;
+          end
+          ST_ALREADY: begin
+            lo = 7;
+            hi = 11;
+          end
+          ST_NOT_FREE, ST_NOT_OWNED, ST_HAS_SHARERS: begin
+            lo = 11;
+            hi = 11;
+          end
+          ST_OK: begin
+            lo = 12;
+            hi = 12;
+          end
+          default: hi = 12;
+        endcase
+      end
+      OP_SET_WINDOW: begin
+        if (c.status == -1) hi = 21 + 16 * EXEC_WINDOWS;
+        else if (c.status == ST_OK) begin
+          lo = window_cycles(c);
+          hi = lo;
+        end
+      end
+      default: ;
+    endcase
+    c.cycles_lo = lo;
+    c.cycles_hi = hi;
+  endfunction
+
+  // Finished operations that may be taken ahead of command i. One whose record was read six
+  // cycles or more before the command's earliest take had left the executor by then.
+  function int finish_slack(int i, longint base_lo);
+    int slack = 0;
+    foreach (started[s])
+    if (started[s].t_comp < 0 || started[s].t_comp + FINISH_CYCLES_MAX > base_lo)
+      slack += started[s].finish_cycles();
+    for (int j = 0; j < i; j++)
+    if (queue[j].may_finish() && (queue[j].t_comp < 0 || queue[j].t_comp + FINISH_CYCLES_MAX > base_lo))
+      slack += queue[j].finish_cycles();
+    return slack;
+  endfunction
+
+  // A pop in cycle P leaves room from cycle P + 1, as the CMD write of cycle A reaches the
+  // executor in cycle A + 1.
+  function void update();
+    longint lo = free_lo;
+    longint hi = free_hi;
+    foreach (queue[i]) begin
+      clm_tb_exec_cmd c = queue[i];
+      longint base_lo = clm_tb_max(clm_tb_max(c.t_write + 1, lo), init_lo);
+      longint base_hi = clm_tb_max(clm_tb_max(c.t_write + 1, hi), init_hi);
+      longint ahead = c.index - RESP_FIFO_DEPTH;
+      if (ahead >= 0 && !pops.exists(ahead)) begin
+        base_lo = NEVER;
+        base_hi = NEVER;
+      end else if (ahead >= 0) begin
+        c.t_pop_ahead = pops[ahead];
+        base_lo = clm_tb_max(base_lo, pops[ahead] + 1);
+        base_hi = clm_tb_max(base_hi, pops[ahead] + 1);
+      end
+      c.t_lo = base_lo;
+      c.t_hi = clm_tb_later(base_hi, finish_slack(i, base_lo));
+      lo = clm_tb_later(c.t_lo, c.cycles_lo);
+      hi = clm_tb_later(c.t_hi, c.cycles_hi);
+    end
+  endfunction
+
+  // a HOST_DOWN of a host that is up can only be answered OK, so it is timed as OK from the start
+  function clm_tb_exec_cmd push(clm_tb_cmd_t cmd, int tag, longint t_write, int status);
+    clm_tb_exec_cmd c = new();
+    c.opcode = cmd.opcode & 'hFF;
+    c.host = int'(cmd.arg[0][3:0]);
+    c.tag = tag;
+    c.arg = cmd.arg;
+    c.index = count++;
+    c.t_write = t_write;
+    c.status = status;
+    table_cycles(c);
+    queue.push_back(c);
+    update();
+    return c;
+  endfunction
+
+  // the oldest response, read in cycle t_shown and popped in cycle t_pop
+  function clm_tb_exec_cmd pop(int status, longint t_shown, longint t_pop, output string error);
+    clm_tb_exec_cmd c;
+    error = "";
+    if (queue.size() == 0) begin
+      error = "a response was popped with no command written";
+      return null;
+    end
+    c = queue.pop_front();
+    c.status = status;
+    table_cycles(c);
+    if (clm_tb_later(c.t_lo, c.cycles_lo) > t_shown)
+      error = $sformatf(
+          "response of opcode 0x%02h tag %0d read in cycle %0d, before cycle %0d when it can be in the fifo",
+          c.opcode,
+          c.tag,
+          t_shown,
+          clm_tb_later(
+              c.t_lo, c.cycles_lo
+          )
+      );
+    free_lo = clm_tb_later(c.t_lo, c.cycles_lo);
+    free_hi = clm_tb_later(c.t_hi, c.cycles_hi);
+    if (free_hi > t_shown) free_hi = t_shown;
+    pops[popped] = t_pop;
+    pops.delete(popped - 2 * RESP_FIFO_DEPTH);
+    popped++;
+    if (c.may_finish()) started.push_back(c);
+    for (int s = started.size() - 1; s >= 0; s--)
+    if (started[s].t_comp >= 0 && started[s].t_comp + FINISH_CYCLES_MAX <= free_lo)
+      started.delete(s);
+    update();
+    return c;
+  endfunction
+
+  // a completion record read in cycle t
+  function void completion(int tag, int opcode, longint t);
+    clm_tb_exec_cmd candidates[$] = {started, queue};
+    foreach (candidates[i]) begin
+      if (candidates[i].tag != tag || candidates[i].opcode != opcode || candidates[i].t_comp >= 0)
+        continue;
+      candidates[i].t_comp = t;
+      break;
+    end
+    update();
+  endfunction
+
+  // responses in the fifo in cycle t, at least and at most
+  function void response_level(longint t, output int lo, output int hi);
+    lo = 0;
+    hi = 0;
+    foreach (queue[i]) begin
+      if (queue[i].t_write >= t) break;
+      if (clm_tb_later(queue[i].t_hi, queue[i].cycles_hi) <= t) lo++;
+      if (clm_tb_later(queue[i].t_lo, queue[i].cycles_lo) <= t) hi++;
+    end
+  endfunction
+endclass

@@ -209,7 +209,7 @@ path and the host port's read path, write path and request lists.
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
-| Scoreboard limits after HOST_DOWN | The testbench sees the start of HOST_DOWN only at a withdrawn R or B, a burst cut short or a ready held low with room in its input register, so for a busy or capped host it passes any R, B or ready that follows the usual rules until the command's response is read. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
+| Scoreboard limits after HOST_DOWN | The testbench knows the cycle of the stop exactly only when every response ahead of the HOST_DOWN has been read and every operation that may finish ahead of it has had its completion record read. Otherwise it bounds the stop, and between the bounds it passes an R, B or ready that follows the usual rules. It takes a pop of the response FIFO to leave room from the next cycle, which the specification does not give. The admission of a stopped host's last line by cycle S + 3 is not seen at the ports, and is used only to order the memory reads of dropped reads. Shortening that tail to 0 cycles, as a deliberate test bug in a copy, changed no result of `host_down_live`, `owner_down`, `hostdown_queue_full`, `release_link_drop` and `churn` seeds 1 to 3 in the small build, so no test yet depends on it. Each piece of a dropped read must take a memory read on every line or none, but the pieces of a dropped write are not checked to reach memory whole. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
 | Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count. The tracker needs more than 10 GB in its second pass (its run at commit f375fb2 was stopped there by the build machine's memory at 10.4 GB, with three other layouts running, after a first pass that ended with 7,130 violations at a 9.8 GB peak), and the return path reached 9.8 GB in its first pass on its earlier die. That return path run was on a 150 um die set by 2,432 tracker-entry pins it never read. It now takes only the entry fields it reads, 2,303 pins in all, and is sized by its cells (an 88 um die). |
 | CI time | The last `.ci/run` took 1,578 s (26 minutes), within the half-hour aim, with lint, test and elab over their ten-minute aim. On the same machine shared with layout runs an earlier run took 2,562 s and four rows passed their wall-clock time-outs, since raised to about three times their loaded run time. |
 | Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`scripts/` and `syn/sta.tcl`) come to 1,171 lines, most of them checks that fail on a missing file, section or line. |
