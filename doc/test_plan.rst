@@ -504,20 +504,21 @@ writes included, while a write whose AW and W had both arrived stays performed.
 
 The testbench computes the cycle T in which the executor takes each command
 from the executor timing of the interface specification. The lower bound is the
-latest of the cycle after the CMD write, the earliest cycle in which the command
-ahead leaves the executor, the cycle after the pop that leaves the response
-FIFO room, and the reset. The upper bound takes the latest cycle in which the
-command ahead leaves and the cycle in which INIT_DONE was read, and adds the
-cycles of every finished operation that may be taken ahead of the command (6
-for a release, 3 for HOST_DOWN). The testbench sees a finished operation only
-when its completion record is read, so an operation counts unless its record
-was read six cycles or more before the command's earliest T. A command whose
-response has not been read yet takes the cycles of every status it may get,
-except a HOST_DOWN of a host that is up, which can only be answered OK. A pop
-is taken to leave room from the next cycle, as a CMD write reaches the
-executor in the next cycle, because the specification gives no cycle for it.
-The bounds close in as responses and records are read. With no operation
-pending and every response ahead read, T is exact, and so is the stop.
+latest of the cycle after the CMD write, the earliest cycle in which the
+command ahead leaves the executor, the cycle after the pop that leaves the
+response FIFO room, and the release of reset. The upper bound takes the latest
+cycle in which the command ahead leaves and the cycle in which INIT_DONE was
+read, and adds the cycles of every finished operation that may be taken ahead
+of the command (6 for a release, 3 for HOST_DOWN). The testbench sees a
+finished operation only when its completion record is read, so an operation
+counts unless its record was read six cycles or more before the command's
+earliest T. A command whose response has not been read yet takes the cycles of
+every status it may get, except a HOST_DOWN of a host that is up, which can
+only be answered OK. The interface specification gives no cycle in which a pop
+leaves room in a full response FIFO, so the testbench takes it to be the next
+cycle, as for a CMD write. The bounds close in as responses and records are
+read. With no operation pending and every response ahead read, T is exact, and
+so is the stop.
 
 Memory reads of one line with equal data cannot be told apart, so a read
 dropped by HOST_DOWN is matched to memory reads only once no pending host read
