@@ -72,7 +72,7 @@ Block                  Cells after synthesis  Macros                     Commit
 =====================  =====================  =========================  =======
 ``clm_tracker``        26,898                 none                       8cf616f
 ``clm_mem_port_wr``    16,347                 none                       8cf616f
-``clm_mem_port_ret``   8,065                  8 ``fakeregfile_64x64``    8cff70e
+``clm_mem_port_ret``   8,065                  8 ``fakeregfile_64x64``    d5b01c1
 ``clm_host_rd``        31,862                 8 ``fakeregfile_64x64``    711f5ae
 ``clm_host_wr``        38,233                 9 ``fakeregfile_64x64``    711f5ae
 ``clm_host_order``     5,658                  none                       711f5ae
@@ -211,14 +211,14 @@ memory.
    :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Laid out at
 
    ``clm_maint``, large build, "11,021", 314.3 / 792.5, 82.2 / 15.6, "0, 0", pass, "972ff86, timed again"
-   ``clm_qos``, "16 hosts, 2 memory ports", , "-56.6 at WC after placement, +8.6 after clock tree repair, -45.4 after global routing", , , "no final figures, stopped in global-route repair at -13.1", 5a4ecde
+   ``clm_qos``, "16 hosts, 2 memory ports", , "-41.2 at WC after placement, +22.5 after clock tree repair, +19.9 after global-route repair", , "12,656 after the first pass", "no final figures, stopped in the second pass of detailed routing at 11.0 GB", eb3c8db
    ``clm_mgmt``, small build, , , , , not yet laid out under the current constraints,
    ``clm_ret_xbar``, small build, "7,721", 460.6 / 834.9, 58.4 / 18.6, "0, 0", pass, 5a4ecde
    ``clm_pull_net``, small build, , , , , "no final figures, stopped in placement", 5a4ecde
    ``clm_extent_map``, large build, , , , , not yet laid out under the current constraints,
-   ``clm_tracker``, ``NUM_HOSTS`` 16, , , , , not yet laid out under the current constraints,
+   ``clm_tracker``, ``NUM_HOSTS`` 16, , "+79.4 at WC after clock tree repair, +37.3 after global-route repair", , "7,130 after the first pass", "no final figures, stopped in the second pass of detailed routing at 10.4 GB", f375fb2
    ``clm_mem_port_wr``, ``DEV_AW`` 42, "16,132", 359.2 / 821.1, 61.3 / 19.0, "0, 0", pass, f375fb2
-   ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, , , , , not yet laid out under the current constraints,
+   ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, "11,092", 70.0 / 635.5, 52.0 / 9.5, "0, 0", pass, 1264e58
    ``clm_host_rd``, large build, , , , , not yet laid out under the current constraints,
    ``clm_host_wr``, ``NUM_PORTS`` 8, , , , , not yet laid out under the current constraints,
    ``clm_host_order``, large build, "6,759", 253.8 / 720.0, 74.4 / 19.4, "0, 0", pass, "0de7e0e, timed again"
@@ -246,8 +246,8 @@ Limitations
 * The clock arrival at one register stands for that of every neighbor
   register, so the port timing is off by the skew between that register and
   the unit's other registers. After clock tree synthesis the reference was
-  within 8 ps of the median sink in five units and 32 ps (``clm_mem_port_ret``,
-  late) and 34 ps (``clm_extent_map``, early, a macro clock pin) off it in two.
+  within 8 ps of the median sink in five units and 32 ps (``clm_mem_port_ret``
+  on its earlier pin die, late) and 34 ps (``clm_extent_map``, early, a macro clock pin) off it in two.
 * Each unit is timed alone, so the wiring between units is covered only by
   the port budget, and the top level needs its own run once every unit meets
   it.

@@ -188,20 +188,22 @@ Slack in ps:
 | `clm_maint` | large build | 972ff86, timed again | 11,021 | 314.3 / 792.5 | 82.2 / 15.6 | 0, 0 | pass |
 | `clm_ret_xbar` | small build | 5a4ecde | 7,721 | 460.6 / 834.9 | 58.4 / 18.6 | 0, 0 | pass |
 | `clm_mem_port_wr` | `DEV_AW` 42 | f375fb2 | 16,132 | 359.2 / 821.1 | 61.3 / 19.0 | 0, 0 | pass |
+| `clm_mem_port_ret` | `NUM_HOSTS` 16 | 1264e58 | 11,092 | 70.0 / 635.5 | 52.0 / 9.5 | 0, 0 | pass |
 | `clm_host_order` | large build | 0de7e0e, timed again | 6,759 | 253.8 / 720.0 | 74.4 / 19.4 | 0, 0 | pass |
 | `clm_host_req` | large build | 5a4ecde | 9,425 | 80.5 / 690.2 | 53.0 / 23.0 | 0, 0 | pass |
 | `clm_host_decode` | `FMAP_ENTRIES` 2048 | 972ff86, timed again | 8,543 | 45.9 / 672.6 | 67.4 / 20.6 | 0, 0 | pass |
 
-The other nine units have no final figures under these constraints:
-QoS, management, the pull network, the extent map, the tracker, the return
-path and the host port's read path, write path and request lists.
+The other eight units have no final figures under these constraints:
+QoS, management, the pull network, the extent map, the tracker and the host
+port's read path, write path and request lists. The runs of QoS and the
+tracker were stopped in detailed routing for the build machine's memory.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Six units pass `make pnr` under the current constraints and nine have no final figures yet, see the table above and [Colima-PMC layout](doc/layout.rst). |
-| QoS misses setup at two ports | `clm_qos` at two ports is -56.6 ps at WC after placement and -45.4 ps after global routing (`i_zero_valid` to `o_alloc` and `o_adm_valid`, within the cycle), and global-route repair had reached -13.1 ps when the run was stopped. A run of the ranked arbiter (branch `qos-ranked-arbiter`, not merged) was -41.2 ps after placement. |
+| Layout incomplete | Seven units pass `make pnr` under the current constraints and eight have no final figures yet, see the table above and [Colima-PMC layout](doc/layout.rst). |
+| QoS detailed routing | With the ranked arbiter (commit eb3c8db) `clm_qos` at two ports meets setup through global routing, at -41.2 ps at WC after placement, +22.5 ps after clock tree repair and +19.9 ps after global-route repair. Its detailed route on the 100 um pin die ended the first pass with 12,656 violations at a 10.7 GB peak and passed 11.0 GB in the second, where it was stopped for the build machine's memory. |
 | Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. |
 | Thin margins in the release tests | The large build's `release_load` keeps 81.6% and `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
