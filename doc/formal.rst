@@ -312,7 +312,11 @@ eb3c8db, on the same machine while layout and test runs loaded it (load
 average 20 to 25 on its 8 cores). Wall is
 wall-clock seconds, and CPU is the process time that SymbiYosys reports for
 the task's tools. Induction depth is the k of k-induction. A bounded result
-covers every input sequence of that many cycles from reset and nothing beyond.
+of depth d covers every input sequence from reset, and its assertions over the
+first d - 1 cycles only, because the failure of a concurrent assertion is seen
+one step after its cycle. A probe assertion on a free-running counter in the
+port arbiter's proof at depth 6 failed for the counter's value in cycle 4 and
+not for its value in cycle 5.
 
 .. list-table::
    :header-rows: 1
