@@ -205,7 +205,7 @@ tracker were stopped in detailed routing for the build machine's memory.
 | Layout incomplete | Seven units pass `make pnr` under the current constraints and eight have no final figures yet, see the table above and [Colima-PMC layout](doc/layout.rst). |
 | QoS detailed routing | With the ranked arbiter (commit eb3c8db) `clm_qos` at two ports meets setup through global routing, at -41.2 ps at WC after placement, +22.5 ps after clock tree repair and +19.9 ps after global-route repair. Its detailed route on the 100 um pin die ended the first pass with 12,656 violations at a 10.7 GB peak and passed 11.0 GB in the second, where it was stopped for the build machine's memory. |
 | Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. |
-| Thin margins in the release tests | The large build's `release_load` keeps 81.6% and `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
+| Thin margins in the release tests | The large build's `release_load` keeps 81.6% and the small build's `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
