@@ -195,8 +195,10 @@ Slack in ps:
 
 The other eight units have no final figures under these constraints:
 QoS, management, the pull network, the extent map, the tracker and the host
-port's read path, write path and request lists. The runs of QoS and the
-tracker were stopped in detailed routing for the build machine's memory.
+port's read path, write path and request lists. The runs of QoS, the
+tracker, the pull network and the read path reached detailed routing with
+setup met after global routing and were stopped there for the build machine's
+memory, as [Colima-PMC layout](doc/layout.rst) records.
 
 ## Known issues
 
