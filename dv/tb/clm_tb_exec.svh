@@ -41,6 +41,20 @@ class clm_tb_exec_cmd;
   function int finish_cycles();
     return (opcode == OP_HOST_DOWN) ? 3 : FINISH_CYCLES_MAX;
   endfunction
+
+  // its finished operation had left the executor by cycle t
+  function bit finished_by(longint t);
+    return t_comp >= 0 && t_comp + FINISH_CYCLES_MAX <= t;
+  endfunction
+
+  // first cycle in which the executor can take the next command, at the earliest and the latest
+  function longint next_lo();
+    return clm_tb_later(t_lo, cycles_lo);
+  endfunction
+
+  function longint next_hi();
+    return clm_tb_later(t_hi, cycles_hi);
+  endfunction
 endclass
 
 // The cycle in which the executor takes each command, bounded from both sides. The lower bound
@@ -138,12 +152,9 @@ class clm_tb_exec;
   // cycles or more before the command's earliest take had left the executor by then.
   function int finish_slack(int i, longint base_lo);
     int slack = 0;
-    foreach (started[s])
-    if (started[s].t_comp < 0 || started[s].t_comp + FINISH_CYCLES_MAX > base_lo)
-      slack += started[s].finish_cycles();
+    foreach (started[s]) if (!started[s].finished_by(base_lo)) slack += started[s].finish_cycles();
     for (int j = 0; j < i; j++)
-    if (queue[j].may_finish() && (queue[j].t_comp < 0 || queue[j].t_comp + FINISH_CYCLES_MAX > base_lo))
-      slack += queue[j].finish_cycles();
+    if (queue[j].may_finish() && !queue[j].finished_by(base_lo)) slack += queue[j].finish_cycles();
     return slack;
   endfunction
 
@@ -167,8 +178,8 @@ class clm_tb_exec;
       end
       c.t_lo = base_lo;
       c.t_hi = clm_tb_later(base_hi, finish_slack(i, base_lo));
-      lo = clm_tb_later(c.t_lo, c.cycles_lo);
-      hi = clm_tb_later(c.t_hi, c.cycles_hi);
+      lo = c.next_lo();
+      hi = c.next_hi();
     end
   endfunction
 
@@ -199,26 +210,23 @@ class clm_tb_exec;
     c = queue.pop_front();
     c.status = status;
     table_cycles(c);
-    if (clm_tb_later(c.t_lo, c.cycles_lo) > t_shown)
+    if (c.next_lo() > t_shown)
       error = $sformatf(
           "response of opcode 0x%02h tag %0d read in cycle %0d, before cycle %0d when it can be in the fifo",
           c.opcode,
           c.tag,
           t_shown,
-          clm_tb_later(
-              c.t_lo, c.cycles_lo
-          )
+          c.next_lo()
       );
-    free_lo = clm_tb_later(c.t_lo, c.cycles_lo);
-    free_hi = clm_tb_later(c.t_hi, c.cycles_hi);
+    free_lo = c.next_lo();
+    free_hi = c.next_hi();
     if (free_hi > t_shown) free_hi = t_shown;
     pops[popped] = t_pop;
     pops.delete(popped - 2 * RESP_FIFO_DEPTH);
     popped++;
     if (c.may_finish()) started.push_back(c);
     for (int s = started.size() - 1; s >= 0; s--)
-    if (started[s].t_comp >= 0 && started[s].t_comp + FINISH_CYCLES_MAX <= free_lo)
-      started.delete(s);
+    if (started[s].finished_by(free_lo)) started.delete(s);
     update();
     return c;
   endfunction
@@ -241,8 +249,8 @@ class clm_tb_exec;
     hi = 0;
     foreach (queue[i]) begin
       if (queue[i].t_write >= t) break;
-      if (clm_tb_later(queue[i].t_hi, queue[i].cycles_hi) <= t) lo++;
-      if (clm_tb_later(queue[i].t_lo, queue[i].cycles_lo) <= t) hi++;
+      if (queue[i].next_hi() <= t) lo++;
+      if (queue[i].next_lo() <= t) hi++;
     end
   endfunction
 endclass

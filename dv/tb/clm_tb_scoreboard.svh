@@ -204,6 +204,10 @@ localparam int LEVEL_FREE_SLACK = 4;
 // a piece whose first line was admitted before the stop ends by the third cycle after it
 localparam int ADMIT_TAIL = 3;
 
+// cycles from the executor taking a command to a HOST_DOWN's stop and to new SET_QOS settings
+localparam int DOWN_STOP_CYCLES = 2;
+localparam int QOS_APPLY_CYCLES = 4;
+
 // a line count by cycle, one value per cycle in which it changed
 class clm_tb_count_trace;
   longint t[$];
@@ -1324,11 +1328,11 @@ class clm_tb_scoreboard;
 
   // first and last cycle in which the port of host h can stop, NEVER while unknown
   function longint stop_lo(int h);
-    return (down_cmd[h] == null) ? NEVER : clm_tb_later(down_cmd[h].t_lo, 2);
+    return (down_cmd[h] == null) ? NEVER : clm_tb_later(down_cmd[h].t_lo, DOWN_STOP_CYCLES);
   endfunction
 
   function longint stop_hi(int h);
-    return (down_cmd[h] == null) ? NEVER : clm_tb_later(down_cmd[h].t_hi, 2);
+    return (down_cmd[h] == null) ? NEVER : clm_tb_later(down_cmd[h].t_hi, DOWN_STOP_CYCLES);
   endfunction
 
   function bit may_stop(int h);
@@ -1379,7 +1383,7 @@ class clm_tb_scoreboard;
                uncap_what[c.host],
                uncap_seen[c.host],
                clm_tb_later(
-                   c.t_hi, 4
+                   c.t_hi, QOS_APPLY_CYCLES
                )
                ));
         ever_capped[c.host] = 0;
@@ -1453,7 +1457,7 @@ class clm_tb_scoreboard;
     string what;
     if (!ready_rule || host_stopped[h] || host_coming_up[h]) return;
     if (ever_capped[h]) begin
-      if (uncap_cmd[h] == null || now < clm_tb_later(uncap_cmd[h].t_hi, 4)) return;
+      if (uncap_cmd[h] == null || now < clm_tb_later(uncap_cmd[h].t_hi, QOS_APPLY_CYCLES)) return;
       uncapping = 1;
     end
     if (!arready) reads = open_count(h, rd_q);
