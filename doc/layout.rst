@@ -31,7 +31,7 @@ Units
 Unit                   Parameters                   Floorplan                    Contents
 =====================  ===========================  ===========================  ==============================================
 ``clm_maint``          large build                  40% utilization              maintenance engine and its walkers
-``clm_qos``            ``NUM_PORTS`` 2              100 um die, 3,184 pins       token buckets, load levels and two port arbiters
+``clm_qos``            ``NUM_PORTS`` 2              40% utilization              token buckets, load levels and two port arbiters
 ``clm_mgmt``           small build                  130 um die, 4,200 pins       APB mailbox, command engine, error log and configuration
 ``clm_ret_xbar``       small build                  100 um die, 3,196 pins       return crossbar (memory ports to hosts)
 ``clm_pull_net``       small build                  110 um die, 3,512 pins       write-data pull network (hosts to memory ports)
@@ -167,7 +167,10 @@ A pin die is square and sized for the unit's pins, placed two tracks apart on
 M4 and M5 on all four sides, with a fifth of the edge left for corners and
 power straps. Its core lies 2 um inside the die. The return path's 2,303 pins
 need a 69 um die, and 40% utilization gives its cells an 88 um one, so it has
-no pin die.
+no pin die. QoS's 3,184 pins need a 100 um die, and its two ranked port
+arbiters put its cells at 5,047 um2 after synthesis, 55% of that die, which
+left 12,656 routing violations after the first detailed-routing pass. At 40%
+utilization its die is about 116 um, so it has no pin die either.
 
 Extent map macros
 -----------------

@@ -46,7 +46,6 @@ export POST_FINAL_REPORT_TCL = $(ROOT)/syn/pnr_final.tcl
 # These units have far more pins than their cells need edge for, at the sizes that make pnr
 # lays out. The die is sized for the pins at the placer's two tracks apart on all four sides,
 # with a fifth left for corners and straps.
-PIN_DIE_clm_qos = 100
 PIN_DIE_clm_ret_xbar = 100
 PIN_DIE_clm_pull_net = 110
 PIN_DIE_clm_mgmt = 130
