@@ -18,11 +18,13 @@ module clm_host_lists
     input logic               i_new_split,
     input logic [ PORT_W-1:0] i_new_port0,
     input logic [LINES_W-1:0] i_new_lines0,
-    // the small build leaves the upper address bits zero
+    // the small build drops the upper address bits, which are zero
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [LINE_AW-1:0] i_new_local0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [ PORT_W-1:0] i_new_port1,
     input logic [LINES_W-1:0] i_new_lines1,
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [LINE_AW-1:0] i_new_local1,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -62,7 +64,7 @@ module clm_host_lists
 
   localparam int ENTRY_W = $bits(entry_t);
 
-  // a node is one piece: {write, tag, piece index}
+  // a node is one piece, numbered {write, tag, piece index}
   function automatic logic [NODE_W-1:0] node_of(input logic write, input logic [TAG_W-1:0] tag,
                                                 input logic index);
     return {write, tag, index};
@@ -390,6 +392,11 @@ module clm_host_lists
   a_wait_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_wait |-> !wait_r[i_new_tag])
   else $error("clm_host_lists: write waits twice for its data");
+
+  a_new_not_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+      i_new_valid && i_new_write |-> !wait_r[i_new_tag])
+  else $error("clm_host_lists: write tag taken again while it waits for its data");
 
   a_wait_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_wait |-> i_new_write);

@@ -457,17 +457,25 @@ module clm_host_wr
                              !failed_r[i_wack[p].tag] && (acked_r[i_wack[p].tag] <
                                                           lines_r[i_wack[p].tag])))
     else $error("clm_host_wr: write notice for a tag without a line waiting");
+
+    for (genvar q = p + 1; q < NUM_PORTS; q++) begin : g_pair
+      a_wack_slots_apart :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_wack_valid[p] && i_wack_valid[q] |-> (i_wack[p].slot != i_wack[q].slot))
+      else $error("clm_host_wr: two write notices for one slot in a cycle");
+    end
   end
 
   a_b_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
       o_bvalid && !i_bready |=> o_bvalid && $stable(
-      o_bid
-  ) && $stable(
-      o_bresp
-  ) && $stable(
-      o_buser
+      {o_bid, o_bresp, o_buser}
   ));
+
+  a_check_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_check_valid |-> (active[i_check_tag] && !checked_r[i_check_tag]))
+  else $error("clm_host_wr: permission check for a write that is not waiting for one");
 
   a_failed_free_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (failed_free_r & wack_slots) == '0)
