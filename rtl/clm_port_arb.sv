@@ -164,8 +164,6 @@ module clm_port_arb
   logic     [     NUM_HOSTS-1:0] granted;
 
   // fence boost
-  logic     [     NUM_HOSTS-1:0] boost_mask_r;
-  logic     [     NUM_HOSTS-1:0] boost_mask_nxt;
   logic     [     NUM_HOSTS-1:0] boost_grant;
   logic     [    HOST_IDX_W-1:0] boost_idx;
   logic                          boost_valid;
@@ -312,18 +310,19 @@ module clm_port_arb
   end
 
   // old-epoch heads of a fencing host, in their own round-robin order
-  assign boost_grant = first_pick(boosted, rr_ahead(boost_mask_r));
-  assign boost_valid = (boosted != '0);
-  assign boost_fit   = ((boost_grant & free_fit) != '0);
+  clm_rr_arb #(
+      .N(NUM_HOSTS)
+  ) u_boost_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (boosted),
+      .i_update   (start_boost),
+      .o_grant    (boost_grant),
+      .o_grant_idx(boost_idx),
+      .o_valid    (boost_valid)
+  );
 
-  always_comb begin
-    boost_idx = '0;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      boost_idx = boost_idx | (boost_grant[h] ? HOST_IDX_W'(h) : '0);
-    end
-  end
-
-  assign boost_mask_nxt  = start_boost ? ~((boost_grant << 1) - 1'b1) : boost_mask_r;
+  assign boost_fit       = ((boost_grant & free_fit) != '0);
 
   // priority: share bucket, fence boost, round-robin turn
   assign maint_first     = !busy_r && share_bucket_r[SHARE_BUCKET_W-1] && i_zero_valid && free_any;
@@ -561,7 +560,6 @@ module clm_port_arb
       charge_host_r     <= '0;
       charge_lines_r    <= '0;
       mask_r            <= '1;
-      boost_mask_r      <= '1;
       share_bucket_r    <= '0;
       busy_r            <= 1'b0;
       cur_host_r        <= '0;
@@ -577,7 +575,6 @@ module clm_port_arb
       charge_host_r     <= charge_host_nxt;
       charge_lines_r    <= charge_lines_nxt;
       mask_r            <= mask_nxt;
-      boost_mask_r      <= boost_mask_nxt;
       share_bucket_r    <= share_bucket_nxt;
       busy_r            <= busy_nxt;
       cur_host_r        <= cur_host_nxt;
