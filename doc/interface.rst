@@ -710,7 +710,8 @@ taken in A + 1 when in that cycle it is alone in the queue, the executor is
 idle, the response FIFO is not full and no finished operation is taken. Every
 cycle from A + 1 until the command is taken is one in which the executor is
 busy with a command ahead of it or with a finished operation, or waits because
-the response FIFO is full.
+the response FIFO is full. A RESP_POP write whose access phase is in cycle P
+leaves room in the response FIFO from cycle P + 1.
 
 The table gives the cycles from taking a command or a finished operation to the
 first cycle in which the executor can take the next. The response of a command
