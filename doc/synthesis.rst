@@ -187,7 +187,9 @@ The RTL keeps these paths short in the following ways.
   the fit table, not through a grant. With ``SYNTH_PARAMS='NUM_PORTS 2'``, the
   size that is laid out, it gives +222.9 ps with 41,552 cells, the worst path
   running from ``cur_offset_r`` to ``o_alloc``. ``make synth-unit
-  UNIT=clm_port_arb`` gave +244.6 ps with 16,627 cells at commit 9ab7fb0.
+  UNIT=clm_port_arb`` gives +306.7 ps with 15,640 cells at commit bc21b1e,
+  whose fence-boost pick is a ``clm_rr_arb``. The ranked pick written out
+  inline gave +272.1 ps with 16,285 cells (commit 07bbe1d).
 * In the memory port the return grant only selects between tracker counts
   prepared from the heads of the return lists, so a read's tracker entry can
   still be freed in its grant cycle. Freeing it a cycle later holds every
