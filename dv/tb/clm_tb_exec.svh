@@ -15,6 +15,10 @@ function automatic longint clm_tb_max(longint a, longint b);
   return (a > b) ? a : b;
 endfunction
 
+function automatic longint clm_tb_min(longint a, longint b);
+  return (a < b) ? a : b;
+endfunction
+
 class clm_tb_exec_cmd;
   int opcode;
   int host;
@@ -55,7 +59,23 @@ class clm_tb_exec_cmd;
   function longint next_hi();
     return clm_tb_later(t_hi, cycles_hi);
   endfunction
+
+  // window of a SET_WINDOW and its ways after the update, 0 when disabled
+  function int window();
+    return int'(arg[0][10:8]);
+  endfunction
+
+  function int window_ways();
+    return arg[0][16] ? int'(arg[3][4:0]) : 0;
+  endfunction
 endclass
+
+// cycles a window adds to SET_WINDOW, by its ways
+function automatic int clm_tb_window_cost(int ways);
+  if (ways inside {1, 2, 4, 8, 16}) return 4;
+  if (ways inside {3, 6, 12}) return 16;
+  return 0;
+endfunction
 
 // The cycle in which the executor takes each command, bounded from both sides. The lower bound
 // takes no finished operation. The upper bound takes every operation that may have finished ahead
@@ -91,16 +111,27 @@ class clm_tb_exec;
     update();
   endfunction
 
-  // SET_WINDOW with OK, with the windows of its host after the update
+  // SET_WINDOW with OK, counted after its update. A SET_WINDOW ahead whose status is not read
+  // yet may or may not change its window, so each window is counted at its dearest ways.
   function int window_cycles(clm_tb_exec_cmd c);
-    int w = int'(c.arg[0][10:8]);
     int cycles = 21;
-    if (w < EXEC_WINDOWS) ways[c.host][w] = c.arg[0][16] ? int'(c.arg[3][4:0]) : 0;
-    for (int i = 0; i < EXEC_WINDOWS; i++) begin
-      if (ways[c.host][i] inside {1, 2, 4, 8, 16}) cycles += 4;
-      else if (ways[c.host][i] inside {3, 6, 12}) cycles += 16;
+    for (int w = 0; w < EXEC_WINDOWS; w++) begin
+      int cost = clm_tb_window_cost(ways[c.host][w]);
+      if (w == c.window()) cost = clm_tb_window_cost(c.window_ways());
+      else
+        foreach (queue[j])
+        if (queue[j].index < c.index && queue[j].opcode == OP_SET_WINDOW &&
+            queue[j].host == c.host && queue[j].window() == w)
+          cost = int'(clm_tb_max(cost, clm_tb_window_cost(queue[j].window_ways())));
+      cycles += cost;
     end
     return cycles;
+  endfunction
+
+  // the only update of the window state, when a SET_WINDOW is answered OK
+  function void window_set(clm_tb_exec_cmd c);
+    if (c.opcode == OP_SET_WINDOW && c.status == ST_OK && c.window() < EXEC_WINDOWS)
+      ways[c.host][c.window()] = c.window_ways();
   endfunction
 
   // cycles from taking the command to the next take, by status (-1 before it is read)
@@ -112,17 +143,19 @@ class clm_tb_exec;
         if (c.status == ST_OK) lo = 4;
         if (c.status inside {-1, ST_OK}) hi = 4;
       end
+      // only a release is BUSY after the first checks, and only a share is ALREADY from the
+      // ownership entry
       OP_ADD_EXTENT, OP_SHARE_EXTENT, OP_RELEASE_EXTENT: begin
         case (c.status)
           ST_BAD_ARG: ;
-          ST_BUSY: hi = 11;
+          ST_BUSY: if (c.opcode == OP_RELEASE_EXTENT) hi = 11;
           ST_NOT_MAPPED: begin
             lo = 7;
             hi = 7;
           end
           ST_ALREADY: begin
             lo = 7;
-            hi = 11;
+            hi = (c.opcode == OP_SHARE_EXTENT) ? 11 : 7;
           end
           ST_NOT_FREE, ST_NOT_OWNED, ST_HAS_SHARERS: begin
             lo = 11;
@@ -136,11 +169,8 @@ class clm_tb_exec;
         endcase
       end
       OP_SET_WINDOW: begin
-        if (c.status == -1) hi = 21 + 16 * EXEC_WINDOWS;
-        else if (c.status == ST_OK) begin
-          lo = window_cycles(c);
-          hi = lo;
-        end
+        if (c.status inside {-1, ST_OK}) hi = window_cycles(c);
+        if (c.status == ST_OK) lo = hi;
       end
       default: ;
     endcase
@@ -149,37 +179,48 @@ class clm_tb_exec;
   endfunction
 
   // Finished operations that may be taken ahead of command i. One whose record was read six
-  // cycles or more before the command's earliest take had left the executor by then.
-  function int finish_slack(int i, longint base_lo);
+  // cycles or more before cycle t had left the executor by then.
+  function int finish_slack(int i, longint t);
     int slack = 0;
-    foreach (started[s]) if (!started[s].finished_by(base_lo)) slack += started[s].finish_cycles();
+    foreach (started[s]) if (!started[s].finished_by(t)) slack += started[s].finish_cycles();
     for (int j = 0; j < i; j++)
-    if (queue[j].may_finish() && !queue[j].finished_by(base_lo)) slack += queue[j].finish_cycles();
+    if (queue[j].may_finish() && !queue[j].finished_by(t)) slack += queue[j].finish_cycles();
     return slack;
   endfunction
 
   // A pop in cycle P leaves room from cycle P + 1, as the CMD write of cycle A reaches the
-  // executor in cycle A + 1.
+  // executor in cycle A + 1. Of two upper bounds the smaller is taken, and a command keeps the
+  // smallest it has had. One adds at each command the finished operations that may still be taken
+  // ahead of it. The other adds them once to the takes without them, as work put in ahead delays
+  // each later take by at most its cycles.
   function void update();
     longint lo = free_lo;
     longint hi = free_hi;
+    longint plain = free_hi;
     foreach (queue[i]) begin
       clm_tb_exec_cmd c = queue[i];
+      longint ready = clm_tb_max(c.t_write + 1, init_hi);
       longint base_lo = clm_tb_max(clm_tb_max(c.t_write + 1, lo), init_lo);
-      longint base_hi = clm_tb_max(clm_tb_max(c.t_write + 1, hi), init_hi);
+      longint base_hi;
+      longint base_plain;
       longint ahead = c.index - RESP_FIFO_DEPTH;
       if (ahead >= 0 && !pops.exists(ahead)) begin
         base_lo = NEVER;
-        base_hi = NEVER;
+        ready   = NEVER;
       end else if (ahead >= 0) begin
         c.t_pop_ahead = pops[ahead];
         base_lo = clm_tb_max(base_lo, pops[ahead] + 1);
-        base_hi = clm_tb_max(base_hi, pops[ahead] + 1);
+        ready = clm_tb_max(ready, pops[ahead] + 1);
       end
+      base_hi = clm_tb_max(ready, hi);
+      base_plain = clm_tb_max(ready, plain);
+      table_cycles(c);
       c.t_lo = base_lo;
-      c.t_hi = clm_tb_later(base_hi, finish_slack(i, base_lo));
+      c.t_hi = clm_tb_min(c.t_hi, clm_tb_later(base_hi, finish_slack(i, base_lo)));
+      c.t_hi = clm_tb_min(c.t_hi, clm_tb_later(base_plain, finish_slack(i, free_lo)));
       lo = c.next_lo();
       hi = c.next_hi();
+      plain = clm_tb_later(base_plain, c.cycles_hi);
     end
   endfunction
 
@@ -193,7 +234,6 @@ class clm_tb_exec;
     c.index = count++;
     c.t_write = t_write;
     c.status = status;
-    table_cycles(c);
     queue.push_back(c);
     update();
     return c;
@@ -210,6 +250,7 @@ class clm_tb_exec;
     c = queue.pop_front();
     c.status = status;
     table_cycles(c);
+    window_set(c);
     if (c.next_lo() > t_shown)
       error = $sformatf(
           "response of opcode 0x%02h tag %0d read in cycle %0d, before cycle %0d when it can be in the fifo",
@@ -231,12 +272,21 @@ class clm_tb_exec;
     return c;
   endfunction
 
-  // a completion record read in cycle t
+  // A completion record read in cycle t. The executor takes a finished operation only once the
+  // command that started it has left, so the record cannot be read before that command's next take.
   function void completion(int tag, int opcode, longint t);
     clm_tb_exec_cmd candidates[$] = {started, queue};
     foreach (candidates[i]) begin
       if (candidates[i].tag != tag || candidates[i].opcode != opcode || candidates[i].t_comp >= 0)
         continue;
+      if (candidates[i].next_lo() > t)
+        clm_tb_fail($sformatf(
+                    "cycle %0d: completion record of opcode 0x%02h tag %0d read before cycle %0d when its command can leave the executor",
+                    t,
+                    opcode,
+                    tag,
+                    candidates[i].next_lo()
+                    ));
       candidates[i].t_comp = t;
       break;
     end
