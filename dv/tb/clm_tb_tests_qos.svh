@@ -701,6 +701,8 @@ class clm_tb_test_qos_cap_zero extends clm_tb_qos_base;
   // ARREADY in cycle t, read at the falling edge inside it
   task automatic arready_at(int h, longint t, output bit ready);
     while (env.now + 1 < t) @(negedge env.apb.clk);
+    check(env.now + 1 == t, $sformatf(
+          "ARREADY read in cycle %0d, meant for cycle %0d", env.now + 1, t));
     ready = env.host[h].vif.arready;
   endtask
 
