@@ -218,6 +218,14 @@ class clm_tb_exec;
       c.t_lo = base_lo;
       c.t_hi = clm_tb_min(c.t_hi, clm_tb_later(base_hi, finish_slack(i, base_lo)));
       c.t_hi = clm_tb_min(c.t_hi, clm_tb_later(base_plain, finish_slack(i, free_lo)));
+      if (c.t_lo > c.t_hi)
+        clm_tb_fail($sformatf(
+                    "executor bounds of opcode 0x%02h tag %0d cross, cycles %0d to %0d",
+                    c.opcode,
+                    c.tag,
+                    c.t_lo,
+                    c.t_hi
+                    ));
       lo = c.next_lo();
       hi = c.next_hi();
       plain = clm_tb_later(base_plain, c.cycles_hi);
@@ -261,7 +269,9 @@ class clm_tb_exec;
       );
     free_lo = c.next_lo();
     free_hi = c.next_hi();
-    if (free_hi > t_shown) free_hi = t_shown;
+
+    // a response read too early is reported as such, not as crossed bounds of the next command
+    if (error == "" && free_hi > t_shown) free_hi = t_shown;
     pops[popped] = t_pop;
     pops.delete(popped - 2 * RESP_FIFO_DEPTH);
     popped++;
