@@ -129,7 +129,10 @@ prints ``PASS <name>`` and the counts of its cover points.
        command from the executor's cycle table, the command queue and the
        pops of the response FIFO, as described below. Every read of STATUS
        must show a response level within those bounds, and a response must
-       not be read before its cycle T plus its table cycles.
+       not be read before its cycle T plus its table cycles. A completion
+       record must not be read before the earliest cycle in which the command
+       that started its operation can leave the executor. A command whose
+       lower bound on T passes its upper bound fails the test.
    * - HOST_DOWN
      - The host port stops in cycle S = T + 2. Up to cycle S - 1 every check
        of an up port holds, and a sign of the stop (a withdrawn R or B, a
@@ -341,6 +344,20 @@ examples of the interface specification and needs no design.
        SET_QOS (3) and ADD_EXTENT (12), and must be taken in cycle
        A + 1 + 88, where A is the access phase of the CMD write of SET_WINDOW.
        The port of the idle host must stop in exactly cycle T + 2 each time.
+   * - ``exec_cycles``
+     - HOST_DOWN of an idle host that keeps its link is queued behind
+       SET_WINDOW of another host that leaves seven windows of ways 3 (133
+       cycles), RELEASE_EXTENT answered NOT_MAPPED (7), ADD_EXTENT answered
+       NOT_FREE (11), and HOST_UP of a third host and READ_LOG, both answered
+       OK (4 each). It must be taken in cycle A + 1 + 159, where A is the
+       access phase of the CMD write of SET_WINDOW. HOST_DOWN then waits
+       behind eight unread responses and must be taken in cycle P + 1, where P
+       is the access phase of the RESP_POP write of the first. Last, HOST_DOWN
+       of the third host is queued behind the same SET_WINDOW and ahead of the
+       same release and add, and the HOST_DOWN of the idle host behind them
+       must be taken 3 cycles after the sum of the rows, because the finished
+       HOST_DOWN is taken ahead of it. Each time the port must show ready up
+       to cycle T + 1 and no ready from cycle T + 2.
    * - ``churn``
      - Random traffic of every host (reads, writes, narrow and multi-line
        bursts, reused IDs, illegal requests) while the fabric manager issues
@@ -399,7 +416,7 @@ reports each point as hit or missed, and a missed point fails the target.
        ``host_down.queued_exact`` (exact T behind commands ahead),
        ``host_down.after_full_fifo`` (exact T set by a pop of a full response
        FIFO), ``command.level_exact`` (a STATUS read with one level allowed)
-     - ``host_down_cycles``, ``host_down_live``
+     - ``host_down_cycles``, ``host_down_live``, ``exec_cycles``
    * - Errors and log
      - ``read.isolation``, ``write.isolation``, ``read.poison``,
        ``read.memory_error``, ``write.memory_error``, ``zero_fill.error``,
@@ -506,19 +523,30 @@ The testbench computes the cycle T in which the executor takes each command
 from the executor timing of the interface specification. The lower bound is the
 latest of the cycle after the CMD write, the earliest cycle in which the
 command ahead leaves the executor, the cycle after the pop that leaves the
-response FIFO room, and the release of reset. The upper bound takes the latest
-cycle in which the command ahead leaves and the cycle in which INIT_DONE was
-read, and adds the cycles of every finished operation that may be taken ahead
-of the command (6 for a release, 3 for HOST_DOWN). The testbench sees a
-finished operation only when its completion record is read, so an operation
-counts unless its record was read six cycles or more before the command's
-earliest T. A command whose response has not been read yet takes the cycles of
-every status it may get, except a HOST_DOWN of a host that is up, which can
-only be answered OK. The interface specification gives no cycle in which a pop
-leaves room in a full response FIFO, so the testbench takes it to be the next
-cycle, as for a CMD write. The bounds close in as responses and records are
-read. With no operation pending and every response ahead read, T is exact, and
-so is the stop.
+response FIFO room, and the release of reset. It takes no finished operation.
+
+The upper bound takes the latest cycle in which the command ahead leaves, the
+cycle after the pop that leaves room and the cycle in which INIT_DONE was read,
+and adds the cycles of every finished operation that may be taken ahead of the
+command (6 for a release, 3 for HOST_DOWN). The testbench sees a finished
+operation only when its completion record is read, so an operation counts
+unless its record was read six cycles or more before the command's earliest
+T. Two upper bounds are computed. One adds at each command the finished
+operations that may still be taken ahead of it. The other adds them once to the
+takes without them, because work put in ahead delays each later take by at
+most its own cycles. The smaller of the two is taken, and a command keeps the
+smallest upper bound it has had.
+
+A command whose response has not been read yet takes the cycles of every
+status it may get, except a HOST_DOWN of a host that is up, which can only be
+answered OK. The window state that sets the cycles of SET_WINDOW changes only
+when a SET_WINDOW is read as OK. Until then a SET_WINDOW queued ahead of
+another for the same host may or may not change its window, so the later one
+counts each window at the dearest ways that the state and the SET_WINDOWs
+queued ahead give it.
+
+The bounds close in as responses and records are read. With no operation
+pending and every response ahead read, T is exact, and so is the stop.
 
 Memory reads of one line with equal data cannot be told apart, so a read
 dropped by HOST_DOWN is matched to memory reads only once no pending host read

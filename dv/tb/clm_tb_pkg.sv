@@ -97,6 +97,7 @@ package clm_tb_pkg;
   `include "clm_tb_tests.svh"
   `include "clm_tb_tests_churn.svh"
   `include "clm_tb_tests_ops.svh"
+  `include "clm_tb_tests_exec.svh"
   `include "clm_tb_tests_qos.svh"
 
 endpackage

@@ -802,6 +802,6 @@ function automatic clm_tb_test clm_tb_create_qos_test(string name, clm_tb_env en
       clm_tb_test_qos_zero_share t = new(env);
       return t;
     end
-    default: return null;
+    default: return clm_tb_create_exec_test(name, env);
   endcase
 endfunction
