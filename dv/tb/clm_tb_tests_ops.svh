@@ -1816,6 +1816,177 @@ class clm_tb_test_host_down_cycles extends clm_tb_ops_base;
   endtask
 endclass
 
+// A read of one host is dropped by HOST_DOWN while its five-line piece may still be admitted,
+// and reads of two other hosts to the last line of the piece are taken in one of the three cycles
+// after the stop. Memory port 0 stalls across the stop, so that every line of the piece reaches
+// memory after both handshakes and the two reads queue behind it on that line.
+//
+// The completion record is read once both reads are answered. Each of them takes by its data the
+// earliest memory read of the line, so the first takes the dropped read's own, and the dropped
+// line must take the memory read of the second. With prompt set the record is read as soon as it
+// is shown, before that memory read completes, and the scoreboard finds no memory read it may give
+// the dropped line.
+class clm_tb_test_host_down_tail extends clm_tb_ops_base;
+  // earliest admission after the host handshake, in cycles
+  localparam int ADMIT_EARLIEST = 7;
+  localparam int STALL_AFTER_STOP = 40;
+
+  bit prompt;
+
+  // cycles from a falling edge to the access phase of the CMD write of a command pushed there
+  int push_cycles;
+
+  // rounds with a dropped piece admitted into the stop and a read of its line, by cycle after it
+  int hits[3];
+
+  function new(clm_tb_env env, bit prompt = 0);
+    super.new(env);
+    this.prompt = prompt;
+  endfunction
+
+  task automatic measure_push();
+    longint start;
+    @(negedge env.apb.clk);
+    start = env.now;
+    fm.set_zero_share(32);
+    push_cycles = int'(sb.last_cmd.t_write - start);
+  endtask
+
+  // reads presented so that their handshakes fall in cycle t
+  task automatic reads_at(clm_tb_req reqs[$], longint t);
+    @(negedge env.apb.clk);
+    while (env.now + 2 < t) @(negedge env.apb.clk);
+    check(env.now + 2 == t, $sformatf(
+          "reads meant for cycle %0d presented for cycle %0d", t, env.now + 2));
+    @(posedge env.apb.clk);
+    foreach (reqs[i]) present_read(reqs[i].host, reqs[i]);
+  endtask
+
+  // the handshake of the host's read is lead cycles from the stop S, the others read in S + after
+  task automatic round(int h, int others[2], addr_t offset, int lead, int after);
+    clm_tb_dram memory = env.dram[0];
+    clm_tb_req dropped;
+    clm_tb_req first[$];
+    clm_tb_req tail[$];
+    clm_tb_cmd_t down;
+    clm_tb_exec_cmd entry;
+    clm_tb_resp_t resp;
+    clm_tb_op op;
+    longint t_push;
+    longint stop;
+    longint t_end;
+    int tag;
+    bit slverr;
+    bit shared = 0;
+    if (!prompt) fm.enable_interrupts(1 << INT_RESP);
+    memory.stall_from = env.now;
+    memory.stall_until = 64'h7FFF_FFFF_FFFF;
+
+    // HOST_DOWN taken by the idle executor, with the read of the host timed against its stop
+    dropped = env.host[h].make(0, 1, env.addr_of(h, 0, offset + 'h20), 7, 5, BURST_INCR);
+    first.push_back(dropped);
+    down.opcode = OP_HOST_DOWN;
+    down.arg = '{32'(h), 0, 0, 0};
+    @(negedge env.apb.clk);
+    t_push = env.now;
+    stop   = t_push + push_cycles + 1 + DOWN_STOP_CYCLES;
+    fork
+      reads_at(first, stop + lead);
+    join_none
+    sb.host_going_down[h] = 1;
+    model.propose(down, t_push, fm.tag_next);
+    op = model.proposal_op;
+    check(op != null, $sformatf("the model does not take HOST_DOWN of host %0d as starting", h));
+    fm.push(down, tag, slverr);
+    check(!slverr, "HOST_DOWN refused with PSLVERR");
+    entry = sb.last_cmd;
+    check(entry.exact() && entry.t_lo == entry.t_write + 1, $sformatf(
+          "HOST_DOWN written in cycle %0d alone is taken in cycles %0d to %0d",
+          entry.t_write,
+          entry.t_lo,
+          entry.t_hi
+          ));
+    check(entry.t_lo + DOWN_STOP_CYCLES == stop, $sformatf(
+          "HOST_DOWN stops the port in cycle %0d, the read was timed for a stop in cycle %0d",
+          entry.t_lo + DOWN_STOP_CYCLES,
+          stop
+          ));
+    memory.stall_until = stop + STALL_AFTER_STOP;
+
+    // two reads of the last line of the piece
+    foreach (others[i])
+      tail.push_back(env.host[others[i]].make(
+                     0, 2, env.addr_of(others[i], 0, offset + 'h100), 0, 6, BURST_INCR));
+    reads_at(tail, stop + after);
+    fm.wait_resp(tag, resp);
+    fm.settle(down, tag, t_push, resp, ST_OK);
+    t_end = env.now + 5000;
+    while (!tail[0].done || !tail[1].done) begin
+      if (env.now > t_end) sb.fail("reads after the stop not answered");
+      @(posedge env.apb.clk);
+    end
+    check(dropped.t_acc == stop + lead, $sformatf(
+          "read of host %0d taken in cycle %0d, meant for cycle %0d", h, dropped.t_acc, stop + lead
+          ));
+    foreach (tail[i])
+      check(tail[i].t_acc == stop + after, $sformatf(
+            "read of host %0d taken in cycle %0d, meant for cycle %0d",
+            tail[i].host,
+            tail[i].t_acc,
+            stop + after
+            ));
+    fm.enable_interrupts((1 << INT_RESP) | (1 << INT_COMP));
+    if (op != null) wait_op(op, 5000, "HOST_DOWN");
+    check(dropped.outcome == OUT_DROPPED, $sformatf("%s not dropped", dropped.describe()));
+
+    // the dropped read took memory reads, and its last line can only have been admitted from S
+    foreach (dropped.mem_events[e])
+      foreach (tail[i])
+        foreach (tail[i].mem_events[f])
+          if (dropped.mem_events[e].dev_line == tail[i].mem_events[f].dev_line) shared = 1;
+    if (shared && dropped.t_acc + ADMIT_EARLIEST + dropped.nlines - 1 >= stop) begin
+      sb.tally("host_down.read_tail_contended");
+      hits[after-1]++;
+    end
+    $display(
+        "host_down_tail: read of host %0d taken in S%0d, %0d of its lines at memory, reads of hosts %0d and %0d in S+%0d",
+        h, lead, dropped.mem_events.size(), others[0], others[1], after);
+
+    // back up with nothing in flight
+    env.host[h].drop_link();
+    env.cycles(2);
+    fm.host_up(h);
+    env.host[h].restart();
+  endtask
+
+  task automatic body();
+    int h = host_five();
+    int others[2] = '{(h + 1) % env.num_hosts, (h + 2) % env.num_hosts};
+    int count = 0;
+    env.start();
+    foreach (env.dram[p]) env.dram[p].configure(10, 10, 100);
+    fm.set_channel(0, 8, 0);
+    window(h, 0, 'h100, 1);
+    env.map(h, 0, 24, 1);
+    foreach (others[i]) begin
+      window(others[i], 0, 'h200 + 'h100 * i, 1);
+      env.share(others[i], 0, 24, 0);
+    end
+    measure_push();
+    for (int after = 1; after <= 3; after++) begin
+      for (int lead = -7; lead >= -12; lead--) begin
+        round(h, others, addr_t'(count) * 'h400, lead, after);
+        count++;
+      end
+    end
+    foreach (hits[i])
+      check(
+          hits[i] > 0, $sformatf(
+          "no dropped piece admitted into the stop shared its line with reads taken in S+%0d", i + 1
+          ));
+  endtask
+endclass
+
 function automatic clm_tb_test clm_tb_create_ops_test(string name, clm_tb_env env);
   case (name)
     "host_down_live": begin
@@ -1904,6 +2075,14 @@ function automatic clm_tb_test clm_tb_create_ops_test(string name, clm_tb_env en
     end
     "host_down_cycles": begin
       clm_tb_test_host_down_cycles t = new(env);
+      return t;
+    end
+    "host_down_tail": begin
+      clm_tb_test_host_down_tail t = new(env);
+      return t;
+    end
+    "host_down_tail_prompt": begin
+      clm_tb_test_host_down_tail t = new(env, 1);
       return t;
     end
     default: return clm_tb_create_qos_test(name, env);
