@@ -219,7 +219,7 @@ memory.
    ``clm_ret_xbar``, small build, "7,721", 460.6 / 834.9, 58.4 / 18.6, "0, 0", pass, 5a4ecde
    ``clm_pull_net``, small build, , "+790.6 at WC after clock tree repair, +801.6 after global-route repair", , "6,513 after the first pass", "no final figures, stopped in the second pass of detailed routing at 8.2 GB", f375fb2
    ``clm_extent_map``, large build, , , , , not yet laid out under the current constraints,
-   ``clm_tracker``, ``NUM_HOSTS`` 16, , "+79.4 at WC after clock tree repair, +37.3 after global-route repair", , "7,130 after the first pass", "no final figures, stopped in the second pass of detailed routing at 10.4 GB", f375fb2
+   ``clm_tracker``, ``NUM_HOSTS`` 16, "33,121", 61.2 / 605.5, 68.2 / 15.7, "0, 0", pass, f375fb2
    ``clm_mem_port_wr``, ``DEV_AW`` 42, "16,132", 359.2 / 821.1, 61.3 / 19.0, "0, 0", pass, f375fb2
    ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, "11,092", 70.0 / 635.5, 52.0 / 9.5, "0, 0", pass, 1264e58
    ``clm_host_rd``, large build, , "-40.5 at WC after placement, +20.6 after clock tree repair, +18.4 after global-route repair", , "2,302 at 30% of the first pass", "no final figures, stopped in detailed routing at 8.7 GB", f375fb2
@@ -232,7 +232,10 @@ memory.
 Under the constraints of commit 0de7e0e the extent map, the tracker and the
 return path reached global routing with setup met (+107.0, +34.4 and +21.5 ps
 at WC), and their detailed routes were stopped for the build machine's
-memory. A run stopped that way counts as no attempt.
+memory. A run stopped that way counts as no attempt. The tracker's run of
+commit f375fb2 was stopped that way in its second detailed-routing pass, and
+its detailed route was then run again from the same global-route database. It
+peaked at 9.8 GB.
 
 The request lists come to 79,765 cells with eight memory ports, past what one
 flow run holds on the build machine, so they are laid out with two, each
