@@ -358,6 +358,18 @@ examples of the interface specification and needs no design.
        must be taken 3 cycles after the sum of the rows, because the finished
        HOST_DOWN is taken ahead of it. Each time the port must show ready up
        to cycle T + 1 and no ready from cycle T + 2.
+   * - ``host_down_tail``
+     - A five-line narrow read of an owner, taken 7 to 12 cycles before the
+       stop of its HOST_DOWN, while memory port 0 is stalled, and two reads of
+       the piece's last line by two sharers, taken in cycle S + 1, S + 2 or
+       S + 3. The completion record is read after both sharer reads are
+       answered. Every round's handshake cycles and stop cycle are checked,
+       and each of S + 1 to S + 3 must give a dropped read whose last line
+       was admitted in cycle S or later.
+   * - ``host_down_tail_prompt``
+     - The same rounds with the completion record read at once. It fails on
+       the scoreboard's claim of memory reads and is a known issue (see
+       Limits of the checks).
    * - ``churn``
      - Random traffic of every host (reads, writes, narrow and multi-line
        bursts, reused IDs, illegal requests) while the fabric manager issues
@@ -408,8 +420,11 @@ reports each point as hit or missed, and a missed point fails the target.
    * - Host-down
      - ``host_down.with_traffic``, ``host_down.request_dropped``,
        ``host_down.complete``, ``host_down.stop_seen_ready``,
-       ``host_down.read_ordered``
-     - ``owner_down``, ``commands``, ``hostdown_queue_full``, ``churn``
+       ``host_down.read_ordered``, ``host_down.read_tail_contended`` (a
+       dropped read whose last line was admitted in cycle S or later, on a
+       line that other hosts read after the stop)
+     - ``owner_down``, ``commands``, ``hostdown_queue_full``, ``churn``,
+       ``host_down_tail``
    * - Executor timing
      - ``host_down.exact`` (T of a HOST_DOWN known to the cycle),
        ``host_down.stop_exact`` (the port held stopped from an exact S),
@@ -564,6 +579,11 @@ host is admitted by cycle S + 3. Dropped reads take their memory
 reads in completion order and, within a host, in AR order. A memory read that
 an answered host read took by its data is handed to a dropped line when that
 host read can take another unclaimed read of the same write version instead.
+The hand-back goes one step only. When two later reads of other hosts have
+taken the dropped line's memory read and then each other's, and the
+completion record is read before the second one's memory read completes, the
+dropped line is left with none and the test fails on a design that meets the
+specification, as ``host_down_tail_prompt`` shows.
 A memory read that no host read and no dropped read can claim fails the test at
 once, and a dropped read still waiting at the end fails it too. Three cases
 remain open. Spurious reads on every line of a piece that was never admitted,

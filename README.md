@@ -214,7 +214,7 @@ stopped there for the build machine's memory, as
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
-| Scoreboard limits after HOST_DOWN | The testbench knows the cycle of the stop exactly only when every response ahead of the HOST_DOWN has been read and every operation that may finish ahead of it has had its completion record read. Otherwise it bounds the stop, and between the bounds it passes an R, B or ready that follows the usual rules. It takes a pop of the response FIFO to leave room from the next cycle, which the specification does not give. The admission of a stopped host's last line by cycle S + 3 is not seen at the ports, and is used only to order the memory reads of dropped reads. Shortening that tail to 0 cycles, as a deliberate test bug in a copy, changed no result of `host_down_live`, `owner_down`, `hostdown_queue_full`, `release_link_drop` and `churn` seeds 1 to 3 in the small build, so no test yet depends on it. Each piece of a dropped read must take a memory read on every line or none, but the pieces of a dropped write are not checked to reach memory whole. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
+| Scoreboard limits after HOST_DOWN | The testbench knows the cycle of the stop exactly only when every response ahead of the HOST_DOWN has been read and every operation that may finish ahead of it has had its completion record read. Otherwise it bounds the stop, and between the bounds it passes an R, B or ready that follows the usual rules. The admission of a stopped host's last line by cycle S + 3 is not seen at the ports, and is used only to order the memory reads of dropped reads. `host_down_tail` fails when that tail is shortened to 0 or 2 cycles as a deliberate test bug in a copy. A memory read taken by an answered read is handed back to a dropped line one step only, so `host_down_tail_prompt`, which reads the completion record at once, fails on the scoreboard in both builds and is listed as known. Each piece of a dropped read must take a memory read on every line or none, but the pieces of a dropped write are not checked to reach memory whole. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
 | Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count and with the violations left to repair. At commit f375fb2 and after, with up to four layouts and the tests sharing the build machine's 23 GB, the runs below were stopped in detailed routing for memory. The tracker ended its first pass with 7,130 violations at a 9.8 GB peak and was stopped by the kernel at 10.4 GB in the second, and passed when its detailed route was run again from the same global-route database with fewer runs beside it. QoS ended its first pass with 12,656 violations at 10.7 GB, and the pull network with 6,513 at 7.7 GB. The read path was at 8.7 GB at 30% of its first pass. The return path, which needed 9.8 GB on its earlier 150 um pin die, now takes only the tracker entry fields it reads and routed with a 4.9 GB peak on an 88 um die. |
 | CI time | The last `.ci/run` took 2,762 s (46 minutes), past the half-hour aim, on a build machine that two detailed routes shared for its first half. A clean run on an otherwise idle machine took 1,578 s (26 minutes), with lint, test and elab over their ten-minute aim. |
 | Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`scripts/` and `syn/sta.tcl`) come to 1,171 lines, most of them checks that fail on a missing file, section or line. |
