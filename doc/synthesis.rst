@@ -83,21 +83,22 @@ in ps, and the cell area leaves out the macros.
 Build      Target                  Commit   Cells      Flops    Macros  Cell area  Worst setup   Register to register
                                                                         (um2)      slack         slack
 =========  ======================  =======  =========  =======  ======  =========  ============  ====================
-small      ``make synth-small``    972ff86  665,538    91,509   111     87,574     287.4         876.2
+small      ``make synth-small``    9472c2b  663,338    91,509   111     87,456     287.4         955.9
 large      ``make synth-large``    972ff86  3,906,277  382,575  426     478,881    235.9         608.5
 =========  ======================  =======  =========  =======  ======  =========  ============  ====================
 
 The small build's macros are one ``fakeram7_2048x39``, eight
 ``fakeram7_256x32``, 16 ``fakeregfile_128x64`` and 86 ``fakeregfile_64x64``.
-Per unit:
+Per unit, with the small build at commit 9472c2b and the large build at
+commit 972ff86:
 
 ===========================  ============  ===========  ===========  ============  ===========  ===========
 Unit                         Small copies  Small cells  Small flops  Large copies  Large cells  Large flops
 ===========================  ============  ===========  ===========  ============  ===========  ===========
-``clm_host_port``            4             448,682      63,992       16            2,780,640    274,576
-``clm_mem_port``             2             142,184      17,276       8             613,176      72,816
+``clm_host_port``            4             447,110      63,992       16            2,780,640    274,576
+``clm_mem_port``             2             141,208      17,276       8             613,176      72,816
 ``clm_ret_xbar``             1             4,914        24           1             134,370      320
-``clm_qos``                  1             11,157       820          1             149,133      7,912
+``clm_qos``                  1             11,505       820          1             149,133      7,912
 ``clm_pull_net``             1             9,637        1,172        1             110,602      4,784
 ``clm_mgmt``                 1             44,594       7,575        1             105,854      20,392
 ``clm_maint``                1             3,736        582          1             10,903       1,668
@@ -123,8 +124,8 @@ Block of ``clm_host_port``, large build     Cells    Flops  Macros  Cell area (u
 ``clm_host_port`` (own cells)               2,167    176    2       253
 ==========================================  =======  =====  ======  ===============
 
-``make synth-small`` took 57 minutes, 56 of them in Yosys (2.1 GB peak), on a
-machine shared with layout runs. ABC maps every instance of a unit again, so
+``make synth-small`` took 57 minutes (3.1 GB peak) on a machine shared with
+layout runs. ABC maps every instance of a unit again, so
 the four host ports take most of that time. In ``make synth-large`` Yosys
 took 28 minutes on the host port, 24 on QoS, 7 on management and 6 on the
 memory port.
@@ -292,8 +293,8 @@ equivalence runs in its own Yosys process, four at a time, which keeps each
 process small (0.46 GB for the largest module, measured by hand). The memory
 of the Icarus and Yosys runs is not measured by the target.
 
-The figures below are from ``make gates`` on the netlist of commit 972ff86
-(665,538 cells in 54 modules), on eight cores shared with layout runs. Every
+The figures below are from ``make gates`` on the netlist of commit 9472c2b
+(663,338 cells in 54 modules), on eight cores shared with layout runs. Every
 check passed, and the smoke test ran 2,580 cycles.
 
 .. list-table:: ``make gates`` on the small build
@@ -305,19 +306,19 @@ check passed, and the smoke test ran 2,580 cycles.
      - Largest process
    * - Reset from X
      - pass
-     - 206 s
+     - 267 s
      - not measured
    * - Cell functions
-     - pass (72 cells)
-     - 24 s
+     - pass (71 cells)
+     - 32 s
      - not measured
    * - Equivalence
      - pass (54 of 54 modules)
-     - 711 s
+     - 508 s
      - not measured
    * - Smoke, Verilator
      - pass
-     - 551 s to Verilate, 457 s to compile, 13 s to run
+     - 548 s to Verilate, 356 s to compile, 24 s to run
      - 5.2 GB (Verilator)
 
 A copy of the reset testbench with no reset cycles fails in every cycle (the
