@@ -34,6 +34,9 @@ class clm_tb_exec_cmd;
   longint t_comp = -1;
   longint t_pop_ahead = -1;
 
+  // its finished operation is counted in the free_hi of the last pop
+  bit in_free_hi;
+
   function bit exact();
     return t_lo == t_hi && t_hi < NEVER;
   endfunction
@@ -192,11 +195,15 @@ class clm_tb_exec;
   // executor in cycle A + 1. Of two upper bounds the smaller is taken, and a command keeps the
   // smallest it has had. One adds at each command the finished operations that may still be taken
   // ahead of it. The other adds them once to the takes without them, as work put in ahead delays
-  // each later take by at most its cycles.
+  // each later take by at most its cycles. It starts from free_hi less the operations that free_hi
+  // counts and that may still be taken, so that each of them is added once.
   function void update();
     longint lo = free_lo;
     longint hi = free_hi;
     longint plain = free_hi;
+    foreach (started[s])
+    if (plain < NEVER && started[s].in_free_hi && !started[s].finished_by(free_lo))
+      plain -= started[s].finish_cycles();
     foreach (queue[i]) begin
       clm_tb_exec_cmd c = queue[i];
       longint ready = clm_tb_max(c.t_write + 1, init_hi);
@@ -272,6 +279,12 @@ class clm_tb_exec;
 
     // a response read too early is reported as such, not as crossed bounds of the next command
     if (error == "" && free_hi > t_shown) free_hi = t_shown;
+
+    // The upper bound of the command counts each operation started ahead of it that had not left
+    // by its earliest take, whether that operation was taken before the command or is taken after
+    // it. A free_hi cut to the read cycle counts none of them.
+    foreach (started[s])
+    started[s].in_free_hi = free_hi == c.next_hi() && !started[s].finished_by(c.t_lo);
     pops[popped] = t_pop;
     pops.delete(popped - 2 * RESP_FIFO_DEPTH);
     popped++;

@@ -86,6 +86,13 @@ typedef struct {
   bit [31:0] arg[4];
 } clm_tb_cmd_t;
 
+class clm_tb_proposal;
+  longint key;
+  clm_tb_version version;
+  clm_tb_version prev;
+  clm_tb_op op;
+endclass
+
 // load-level thresholds and the window in which they took effect
 typedef struct {
   longint t_lo;
@@ -159,6 +166,8 @@ class clm_tb_model;
     dx_holders.delete();
     ops.delete();
     fills.delete();
+    proposals.delete();
+    proposal_op = null;
   endfunction
 
   // channel interleave
@@ -364,109 +373,133 @@ class clm_tb_model;
     if (value.valid) add_holder(int'(value.dx), k);
   endfunction
 
-  // a forward map change that a command in flight may make from t_lo on
-  clm_tb_version proposal;
-  clm_tb_version proposal_prev;
+  // the forward map change and the operation that a command in flight may make, by its tag
+  clm_tb_proposal proposals[int];
+
+  // operation of the latest proposal, for a test that follows it
   clm_tb_op proposal_op;
 
   function void propose(clm_tb_cmd_t cmd, longint t_lo, int tag);
     int h = int'(cmd.arg[0][3:0]);
     int lx = int'(cmd.arg[1][10:0]);
     int dx = int'(cmd.arg[2][13:0]);
-    longint k;
+    clm_tb_proposal p;
     clm_tb_entry_t value;
-    proposal = null;
-    proposal_prev = null;
     proposal_op = null;
+
+    // a proposal left under the same tag was never answered, as its command was refused
+    settle_proposal(0, TIME_MAX, tag, TIME_MAX);
+    p = new();
     if (cmd.opcode == OP_HOST_DOWN && h < num_hosts && host_state[h] == HOST_UP) begin
-      proposal_op = new();
-      proposal_op.kind = OPK_HOST_DOWN;
-      proposal_op.host = h;
-      proposal_op.lx = -1;
-      proposal_op.dx = -1;
-      proposal_op.tag = tag;
-      proposal_op.t_cmd = t_lo;
-      proposal_op.provisional = 1;
-      ops.push_back(proposal_op);
+      p.op = new();
+      p.op.kind = OPK_HOST_DOWN;
+      p.op.host = h;
+      p.op.lx = -1;
+      p.op.dx = -1;
+      p.op.tag = tag;
+      p.op.t_cmd = t_lo;
+      p.op.provisional = 1;
+      ops.push_back(p.op);
+      proposals[tag] = p;
+      proposal_op = p.op;
       return;
     end
     if (!(cmd.opcode inside {OP_ADD_EXTENT, OP_SHARE_EXTENT, OP_RELEASE_EXTENT})) return;
     if (h >= num_hosts || lx >= fmap_entries) return;
-    k = key(h, lx);
+    p.key = key(h, lx);
     if (cmd.opcode == OP_RELEASE_EXTENT) begin
       clm_tb_entry_t current = entry(h, lx);
       if (!current.valid) return;
       value = '{default: 0};
-      proposal_op = new();
-      proposal_op.kind = OPK_RELEASE;
-      proposal_op.host = h;
-      proposal_op.lx = lx;
-      proposal_op.dx = int'(current.dx);
-      proposal_op.owner = current.owner;
-      proposal_op.t_cmd = t_lo;
-      proposal_op.tag = tag;
-      proposal_op.lines = int'((64'd1 << ext_log) / LINE_BYTES);
-      proposal_op.provisional = 1;
-      ops.push_back(proposal_op);
-      if (proposal_op.owner) fills.push_back(proposal_op);
+      p.op = new();
+      p.op.kind = OPK_RELEASE;
+      p.op.host = h;
+      p.op.lx = lx;
+      p.op.dx = int'(current.dx);
+      p.op.owner = current.owner;
+      p.op.t_cmd = t_lo;
+      p.op.tag = tag;
+      p.op.lines = int'((64'd1 << ext_log) / LINE_BYTES);
+      p.op.provisional = 1;
+      ops.push_back(p.op);
+      if (p.op.owner) fills.push_back(p.op);
     end else begin
       if (entry(h, lx).valid) return;
       value = '{valid: 1, rw: cmd.arg[0][8], owner: cmd.opcode == OP_ADD_EXTENT, dx: dx};
     end
-    start_history(k);
-    proposal_prev = fmap[k][$];
-    proposal_prev.end_lo = t_lo;
-    proposal_prev.end_hi = TIME_MAX;
-    proposal_prev.ender = proposal_op;
-    proposal = new();
-    proposal.entry = value;
-    proposal.start_lo = t_lo;
-    proposal.start_hi = TIME_MAX;
-    proposal.provisional = 1;
-    fmap[k].push_back(proposal);
-    if (value.valid) add_holder(int'(value.dx), k);
+    start_history(p.key);
+    p.prev = fmap[p.key][$];
+    p.prev.end_lo = t_lo;
+    p.prev.end_hi = TIME_MAX;
+    p.prev.ender = p.op;
+    p.version = new();
+    p.version.entry = value;
+    p.version.start_lo = t_lo;
+    p.version.start_hi = TIME_MAX;
+    p.version.provisional = 1;
+    fmap[p.key].push_back(p.version);
+    if (value.valid) add_holder(int'(value.dx), p.key);
+    proposals[tag] = p;
+    proposal_op = p.op;
   endfunction
 
-  // the proposal took effect by t_hi, or never did
+  function bit has_version(int tag);
+    return proposals.exists(tag) && proposals[tag].version != null;
+  endfunction
+
+  function clm_tb_op proposed_op(int tag);
+    return proposals.exists(tag) ? proposals[tag].op : null;
+  endfunction
+
+  // The proposal of the given tag took effect by t_hi, or never did. A version dropped from the
+  // middle of a history gives its end to the version ahead of it.
   function void settle_proposal(bit taken, longint t_hi, int tag, longint t_resp);
+    clm_tb_proposal p;
+    if (!proposals.exists(tag)) return;
+    p = proposals[tag];
+    proposals.delete(tag);
     if (taken) begin
-      if (proposal != null) begin
-        proposal.provisional = 0;
-        proposal.start_hi = t_hi;
-        proposal_prev.end_hi = t_hi;
+      if (p.version != null) begin
+        p.version.provisional = 0;
+        p.version.start_hi = t_hi;
+        p.prev.end_hi = t_hi;
       end
       // a completion may already have been read
-      if (proposal_op != null) begin
-        proposal_op.provisional = 0;
-        proposal_op.t_resp = t_resp;
-        if (proposal_op.t_done < 0) begin
-          if (proposal_op.kind == OPK_RELEASE && proposal_op.owner)
-            own_state[proposal_op.dx] = OWN_RELEASING;
-          if (proposal_op.kind == OPK_HOST_DOWN) host_state[proposal_op.host] = HOST_GOING_DOWN;
+      if (p.op != null) begin
+        p.op.provisional = 0;
+        p.op.t_resp = t_resp;
+        if (p.op.t_done < 0) begin
+          if (p.op.kind == OPK_RELEASE && p.op.owner) own_state[p.op.dx] = OWN_RELEASING;
+          if (p.op.kind == OPK_HOST_DOWN) host_state[p.op.host] = HOST_GOING_DOWN;
         end
       end
-    end else begin
-      if (proposal != null) begin
-        proposal_prev.end_lo = TIME_MAX;
-        proposal_prev.end_hi = TIME_MAX;
-        proposal_prev.ender  = null;
-        foreach (fmap[k]) begin
-          if (fmap[k].size() > 0 && fmap[k][$] == proposal) void'(fmap[k].pop_back());
-        end
-      end
-      if (proposal_op != null) begin
-        remove_op(proposal_op);
-        foreach (fills[i]) begin
-          if (fills[i] == proposal_op) begin
-            fills.delete(i);
-            break;
-          end
+      return;
+    end
+    if (p.version != null) drop_version(p.key, p.version);
+    if (p.op != null) begin
+      remove_op(p.op);
+      foreach (fills[i]) begin
+        if (fills[i] == p.op) begin
+          fills.delete(i);
+          break;
         end
       end
     end
-    proposal = null;
-    proposal_prev = null;
-    proposal_op = null;
+  endfunction
+
+  function void drop_version(longint k, clm_tb_version version);
+    foreach (fmap[k][i]) begin
+      if (fmap[k][i] != version) continue;
+      if (i > 0) begin
+        clm_tb_version ahead = fmap[k][i-1];
+        ahead.end_lo = version.end_lo;
+        ahead.end_hi = version.end_hi;
+        ahead.ender  = version.ender;
+        foreach (proposals[t]) if (proposals[t].prev == version) proposals[t].prev = ahead;
+      end
+      fmap[k].delete(i);
+      return;
+    end
   endfunction
 
   // versions a lookup between t_acc and t_end may have seen
@@ -645,12 +678,13 @@ class clm_tb_model;
     int pending = eval(cmd, 0);
     int finished = eval(cmd, 1);
     int h = int'(cmd.arg[0][3:0]);
+    clm_tb_op op = proposed_op(tag);
     allowed.delete();
 
     // A completion record is pushed only for an operation that started, so once the record of
     // this command has been read its response can only be OK. The model has applied the
     // completion by then, and would otherwise see the host down or the release finished.
-    if (proposal_op != null && tag >= 0 && proposal_op.tag == tag && proposal_op.t_done >= 0) begin
+    if (op != null && op.t_done >= 0) begin
       allowed.push_back(ST_OK);
       return;
     end
@@ -733,18 +767,18 @@ class clm_tb_model;
         own_owner[dx] = h;
         own_sharers[dx] = '0;
         value = '{valid: 1, rw: cmd.arg[0][8], owner: 1, dx: dx};
-        if (proposal != null) settle_proposal(1, t_hi, tag, t_hi);
+        if (has_version(tag)) settle_proposal(1, t_hi, tag, t_hi);
         else set_entry(h, lx, value, t_lo, t_hi, null);
       end
       OP_SHARE_EXTENT: begin
         own_sharers[dx][h] = 1;
         value = '{valid: 1, rw: cmd.arg[0][8], owner: 0, dx: dx};
-        if (proposal != null) settle_proposal(1, t_hi, tag, t_hi);
+        if (has_version(tag)) settle_proposal(1, t_hi, tag, t_hi);
         else set_entry(h, lx, value, t_lo, t_hi, null);
       end
       OP_RELEASE_EXTENT: begin
-        if (proposal != null && proposal_op != null) begin
-          op = proposal_op;
+        op = proposed_op(tag);
+        if (has_version(tag) && op != null) begin
           settle_proposal(1, t_hi, tag, t_hi);
           return op;
         end
@@ -777,8 +811,8 @@ class clm_tb_model;
         level_history.push_back('{t_lo: t_lo, t_hi: t_hi, level: level});
       end
       OP_HOST_DOWN: begin
-        if (proposal_op != null) begin
-          op = proposal_op;
+        op = proposed_op(tag);
+        if (op != null) begin
           settle_proposal(1, t_hi, tag, t_hi);
           return op;
         end

@@ -39,12 +39,6 @@ class clm_tb_test_exec_cycles extends clm_tb_test_host_down_cycles;
     foreach (cmds[i]) begin
       clm_tb_resp_t resp;
       fm.wait_resp(tags[i], resp);
-
-      // The model holds one proposal, which the next settled command takes or drops. Each
-      // command gets back its own, so that a refusal ahead does not drop a HOST_DOWN behind it.
-      model.proposal = null;
-      model.proposal_prev = null;
-      model.proposal_op = proposals[i];
       fm.settle(cmds[i], tags[i], times[i], resp, expected[i]);
     end
     check(entries[0].exact() && entries[0].t_lo == entries[0].t_write + 1, $sformatf(
@@ -163,6 +157,11 @@ class clm_tb_test_exec_cycles extends clm_tb_test_host_down_cycles;
     settle_steps("behind a finished operation");
     take = entries[0].t_lo + 133 + 4 + 7 + 11;
     check_stop(h, entries[4], take, take + 3, "behind a finished operation");
+    check(entries[4].t_hi == take + 3, $sformatf(
+          "behind a finished operation: HOST_DOWN is taken by cycle %0d at the latest, the table gives %0d",
+          entries[4].t_hi,
+          take + 3
+          ));
     host_back(1);
     host_back(4);
   endtask
