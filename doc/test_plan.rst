@@ -549,7 +549,9 @@ unless its record was read six cycles or more before the command's earliest
 T. Two upper bounds are computed. One adds at each command the finished
 operations that may still be taken ahead of it. The other adds them once to the
 takes without them, because work put in ahead delays each later take by at
-most its own cycles. The smaller of the two is taken, and a command keeps the
+most its own cycles. It starts from the upper bound of the last command read,
+less the finished operations that bound counted and that may still be taken,
+so each operation is counted once. The smaller of the two is taken, and a command keeps the
 smallest upper bound it has had.
 
 A command whose response has not been read yet takes the cycles of every
