@@ -215,14 +215,14 @@ memory.
 
    ``clm_maint``, large build, "11,021", 314.3 / 792.5, 82.2 / 15.6, "0, 0", pass, "972ff86, timed again"
    ``clm_qos``, "16 hosts, 2 memory ports", , "-41.2 at WC after placement, +22.5 after clock tree repair, +19.9 after global-route repair", , "12,656 after the first pass", "no final figures, stopped in the second pass of detailed routing at 11.0 GB", eb3c8db
-   ``clm_mgmt``, small build, , , , , not yet laid out under the current constraints,
+   ``clm_mgmt``, small build, , "+30.8 at WC after placement, +20.3 after clock tree repair, +20.5 after global-route repair, hold +20.1", , "2,609 at 40% of the first pass", "no final figures, stopped in detailed routing at 9.7 GB", 07bbe1d
    ``clm_ret_xbar``, small build, "7,721", 460.6 / 834.9, 58.4 / 18.6, "0, 0", pass, 5a4ecde
    ``clm_pull_net``, small build, , "+790.6 at WC after clock tree repair, +801.6 after global-route repair", , "6,513 after the first pass", "no final figures, stopped in the second pass of detailed routing at 8.2 GB", f375fb2
    ``clm_extent_map``, large build, , , , , not yet laid out under the current constraints,
    ``clm_tracker``, ``NUM_HOSTS`` 16, "33,121", 61.2 / 605.5, 68.2 / 15.7, "0, 0", pass, f375fb2
    ``clm_mem_port_wr``, ``DEV_AW`` 42, "16,132", 359.2 / 821.1, 61.3 / 19.0, "0, 0", pass, f375fb2
    ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, "11,092", 70.0 / 635.5, 52.0 / 9.5, "0, 0", pass, 1264e58
-   ``clm_host_rd``, large build, , "-40.5 at WC after placement, +20.6 after clock tree repair, +18.4 after global-route repair", , "2,302 at 30% of the first pass", "no final figures, stopped in detailed routing at 8.7 GB", f375fb2
+   ``clm_host_rd``, large build, , "-40.5 at WC after placement, +20.6 after clock tree repair, +18.4 after global-route repair", , "2,302 at 30% of the first pass", "no final figures, stopped twice in detailed routing, at 8.7 GB", f375fb2
    ``clm_host_wr``, ``NUM_PORTS`` 8, , , , , not yet laid out under the current constraints,
    ``clm_host_order``, large build, "6,759", 253.8 / 720.0, 74.4 / 19.4, "0, 0", pass, "0de7e0e, timed again"
    ``clm_host_req``, large build, "9,425", 80.5 / 690.2, 53.0 / 23.0, "0, 0", pass, 5a4ecde
