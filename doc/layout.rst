@@ -214,7 +214,7 @@ memory.
    :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Laid out at
 
    ``clm_maint``, large build, "11,021", 314.3 / 792.5, 82.2 / 15.6, "0, 0", pass, "972ff86, timed again"
-   ``clm_qos``, "16 hosts, 2 memory ports", , "-41.2 at WC after placement, +22.5 after clock tree repair, +19.9 after global-route repair", , "12,656 after the first pass", "no final figures, stopped in the second pass of detailed routing at 11.0 GB", eb3c8db
+   ``clm_qos``, "16 hosts, 2 memory ports", "42,760", 20.6 / 655.4, 42.0 / 21.1, "0, 0", pass, bc21b1e
    ``clm_mgmt``, small build, , "+30.8 at WC after placement, +20.3 after clock tree repair, +20.5 after global-route repair, hold +20.1", , "2,609 at 40% of the first pass", "no final figures, stopped in detailed routing at 9.7 GB", 07bbe1d
    ``clm_ret_xbar``, small build, "7,721", 460.6 / 834.9, 58.4 / 18.6, "0, 0", pass, 5a4ecde
    ``clm_pull_net``, small build, , "+790.6 at WC after clock tree repair, +801.6 after global-route repair", , "6,513 after the first pass", "no final figures, stopped in the second pass of detailed routing at 8.2 GB", f375fb2
@@ -235,7 +235,8 @@ at WC), and their detailed routes were stopped for the build machine's
 memory. A run stopped that way counts as no attempt. The tracker's run of
 commit f375fb2 was stopped that way in its second detailed-routing pass, and
 its detailed route was then run again from the same global-route database. It
-peaked at 9.8 GB.
+peaked at 9.8 GB. QoS routed on its cell-sized die with 11,462 violations after
+the first pass and 0 after the fourth, at an 11.7 GB peak.
 
 The request lists come to 79,765 cells with eight memory ports, past what one
 flow run holds on the build machine, so they are laid out with two, each

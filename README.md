@@ -186,6 +186,7 @@ Slack in ps:
 |---|---|---|---|---|---|---|---|
 | `clm_maint` | large build | 972ff86, timed again | 11,021 | 314.3 / 792.5 | 82.2 / 15.6 | 0, 0 | pass |
 | `clm_ret_xbar` | small build | 5a4ecde | 7,721 | 460.6 / 834.9 | 58.4 / 18.6 | 0, 0 | pass |
+| `clm_qos` | 16 hosts, 2 memory ports | bc21b1e | 42,760 | 20.6 / 655.4 | 42.0 / 21.1 | 0, 0 | pass |
 | `clm_tracker` | `NUM_HOSTS` 16 | f375fb2 | 33,121 | 61.2 / 605.5 | 68.2 / 15.7 | 0, 0 | pass |
 | `clm_mem_port_wr` | `DEV_AW` 42 | f375fb2 | 16,132 | 359.2 / 821.1 | 61.3 / 19.0 | 0, 0 | pass |
 | `clm_mem_port_ret` | `NUM_HOSTS` 16 | 1264e58 | 11,092 | 70.0 / 635.5 | 52.0 / 9.5 | 0, 0 | pass |
@@ -193,19 +194,18 @@ Slack in ps:
 | `clm_host_req` | large build | 5a4ecde | 9,425 | 80.5 / 690.2 | 53.0 / 23.0 | 0, 0 | pass |
 | `clm_host_decode` | `FMAP_ENTRIES` 2048 | 972ff86, timed again | 8,543 | 45.9 / 672.6 | 67.4 / 20.6 | 0, 0 | pass |
 
-The other seven units have no final figures under these constraints:
-QoS, management, the pull network, the extent map and the host port's read
-path, write path and request lists. The runs of the pull network and the read
-path reached detailed routing with setup met after global routing and were
-stopped there for the build machine's memory, as
+The other six units have no final figures under these constraints:
+management, the pull network, the extent map and the host port's read path,
+write path and request lists. The runs of management, the pull network and
+the read path reached detailed routing with setup met after global routing and
+were stopped there for the build machine's memory, as
 [Colima-PMC layout](doc/layout.rst) records.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Eight units pass `make pnr` under the current constraints and seven have no final figures yet, see the table above and [Colima-PMC layout](doc/layout.rst). |
-| QoS detailed routing | With the ranked arbiter (commit eb3c8db) `clm_qos` at two ports meets setup through global routing, at -41.2 ps at WC after placement, +22.5 ps after clock tree repair and +19.9 ps after global-route repair. Its detailed route on the 100 um pin die ended the first pass with 12,656 violations at a 10.7 GB peak and passed 11.0 GB in the second, where it was stopped for the build machine's memory. |
+| Layout incomplete | Nine units pass `make pnr` under the current constraints and six have no final figures yet, see the table above and [Colima-PMC layout](doc/layout.rst). |
 | Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. |
 | Thin margins in the release tests | The large build's `release_load` keeps 81.6% and the small build's `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
@@ -214,7 +214,7 @@ stopped there for the build machine's memory, as
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
 | Scoreboard limits after HOST_DOWN | The testbench knows the cycle of the stop exactly only when every response ahead of the HOST_DOWN has been read and every operation that may finish ahead of it has had its completion record read. Otherwise it bounds the stop, and between the bounds it passes an R, B or ready that follows the usual rules. The admission of a stopped host's last line by cycle S + 3 is not seen at the ports, and is used only to order the memory reads of dropped reads. `host_down_tail` fails when that tail is shortened to 0 or 2 cycles as a deliberate test bug in a copy. A memory read taken by an answered read is handed back to a dropped line one step only, so `host_down_tail_prompt`, which reads the completion record at once, fails on the scoreboard in both builds and is listed as known. Each piece of a dropped read must take a memory read on every line or none, but the pieces of a dropped write are not checked to reach memory whole. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
-| Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count and with the violations left to repair. At commit f375fb2 and after, with up to four layouts and the tests sharing the build machine's 23 GB, the runs below were stopped in detailed routing for memory. The tracker ended its first pass with 7,130 violations at a 9.8 GB peak and was stopped by the kernel at 10.4 GB in the second, and passed when its detailed route was run again from the same global-route database with fewer runs beside it. QoS ended its first pass with 12,656 violations at 10.7 GB, and the pull network with 6,513 at 7.7 GB. The read path was at 8.7 GB at 30% of its first pass. The return path, which needed 9.8 GB on its earlier 150 um pin die, now takes only the tracker entry fields it reads and routed with a 4.9 GB peak on an 88 um die. |
+| Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count and with the violations left to repair. At commit f375fb2 and after, with up to four layouts and the tests sharing the build machine's 23 GB, the runs below were stopped in detailed routing for memory. The tracker ended its first pass with 7,130 violations at a 9.8 GB peak and was stopped by the kernel at 10.4 GB in the second, and passed when its detailed route was run again from the same global-route database with fewer runs beside it. QoS ended its first pass with 12,656 violations at 10.7 GB on its old 100 um pin die, and passed on its cell-sized die at an 11.7 GB peak. The pull network ended its first pass with 6,513 violations at 7.7 GB. The read path was at 8.7 GB at 30% of its first pass, and management at 9.7 GB at 40% of its first, when they were stopped. The return path, which needed 9.8 GB on its earlier 150 um pin die, now takes only the tracker entry fields it reads and routed with a 4.9 GB peak on an 88 um die. |
 | CI time | The last `.ci/run` took 2,663 s (44 minutes), past the half-hour aim, on a build machine that a detailed route and `make synth-large` shared throughout. A clean run on an otherwise idle machine took 1,578 s (26 minutes), with lint, test and elab over their ten-minute aim. |
 | Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`scripts/` and `syn/sta.tcl`) come to 1,171 lines, most of them checks that fail on a missing file, section or line. |
 | Port arbiter proof near its time-out | With the ranked arbiter (commit eb3c8db) the large task of `formal/clm_port_arb.sby` took 892 s in smtbmc with bitwuzla on a loaded machine, against the 900 s limit of `formal/run.sh`. It now runs in ABC (`abc dc2; bmc3`) at the same depth, which needs about 30% less CPU, and took 555 s (115 s CPU) under `nice -n 10` on a machine loaded by layouts, where bitwuzla took 664 s, so a more loaded machine can still reach the limit. See [Colima-PMC formal verification](doc/formal.rst). |
