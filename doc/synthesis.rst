@@ -84,11 +84,13 @@ Build      Target                  Commit   Cells      Flops    Macros  Cell are
                                                                         (um2)      slack         slack
 =========  ======================  =======  =========  =======  ======  =========  ============  ====================
 small      ``make synth-small``    9472c2b  663,338    91,509   111     87,456     287.4         955.9
-large      ``make synth-large``    972ff86  3,906,277  382,575  426     478,881    235.9         608.5
+large      ``make synth-large``    9472c2b  3,902,955  382,575  426     478,339    235.9         608.5
 =========  ======================  =======  =========  =======  ======  =========  ============  ====================
 
 The small build's macros are one ``fakeram7_2048x39``, eight
 ``fakeram7_256x32``, 16 ``fakeregfile_128x64`` and 86 ``fakeregfile_64x64``.
+The large build's register-to-register slack is of commit 972ff86, because
+the run of commit 9472c2b was stopped after it had printed its worst slack.
 Per unit, with the small build at commit 9472c2b and the large build at
 commit 972ff86:
 
@@ -107,7 +109,7 @@ Unit                         Small copies  Small cells  Small flops  Large copie
 ===========================  ============  ===========  ===========  ============  ===========  ===========
 
 The large build's host port (``make synth-large-clm_host_port``, commit
-972ff86) has 173,790 cells, 17,161 flops, 21 macros and 21,409 um2 of cell
+9472c2b) has 173,790 cells, 17,161 flops, 21 macros and 21,409 um2 of cell
 area. Its worst path inside the unit runs from the request stage's write input
 register (``u_req/u_write_in``) to the decode's interleave ways
 (``u_decode/stage2_ways_log_r``), with 1,193.0 ps of slack. Its ports are
