@@ -283,7 +283,7 @@ module clm_mgmt_apb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resp_push |-> !o_resp_full);
   a_resp_pop_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (write_access && (i_paddr == REG_RESP_POP) && o_resp_full) |=> !o_resp_full);
+      (resp_pop && o_resp_full) |=> !o_resp_full);
   a_comp_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_comp_push |-> !o_comp_full);
   a_refused_write_ignored :
