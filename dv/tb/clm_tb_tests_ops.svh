@@ -61,6 +61,29 @@ class clm_tb_ops_base extends clm_tb_test;
     super.new(env);
   endfunction
 
+  // writes a command and returns its executor entry without waiting for the response
+  task automatic push_only(int opcode, bit [31:0] arg0, bit [31:0] arg1, bit [31:0] arg2,
+                           bit [31:0] arg3, output clm_tb_cmd_t c, output int tag,
+                           output longint t_lo, output clm_tb_exec_cmd entry);
+    bit slverr;
+    c.opcode = opcode;
+    c.arg = '{arg0, arg1, arg2, arg3};
+    t_lo = env.now;
+    if (opcode == OP_HOST_DOWN) begin
+      sb.host_going_down[int'(arg0[3:0])] = 1;
+      model.propose(c, t_lo, fm.tag_next);
+    end
+    fm.push(c, tag, slverr);
+    check(!slverr, $sformatf("command 0x%02h refused with PSLVERR", opcode));
+    entry = sb.last_cmd;
+  endtask
+
+  task automatic settle_ok(clm_tb_cmd_t c, int tag, longint t_lo);
+    clm_tb_resp_t resp;
+    fm.wait_resp(tag, resp);
+    fm.settle(c, tag, t_lo, resp, ST_OK);
+  endtask
+
   // host 5, or host 1 in the small build
   function int host_five();
     return (env.num_hosts > 5) ? 5 : 1;
@@ -1706,29 +1729,6 @@ class clm_tb_test_host_down_cycles extends clm_tb_ops_base;
     super.new(env);
   endfunction
 
-  // writes a command and returns its executor entry without waiting for the response
-  task automatic push_only(int opcode, bit [31:0] arg0, bit [31:0] arg1, bit [31:0] arg2,
-                           bit [31:0] arg3, output clm_tb_cmd_t c, output int tag,
-                           output longint t_lo, output clm_tb_exec_cmd entry);
-    bit slverr;
-    c.opcode = opcode;
-    c.arg = '{arg0, arg1, arg2, arg3};
-    t_lo = env.now;
-    if (opcode == OP_HOST_DOWN) begin
-      sb.host_going_down[int'(arg0[3:0])] = 1;
-      model.propose(c, t_lo, fm.tag_next);
-    end
-    fm.push(c, tag, slverr);
-    check(!slverr, $sformatf("command 0x%02h refused with PSLVERR", opcode));
-    entry = sb.last_cmd;
-  endtask
-
-  task automatic settle_ok(clm_tb_cmd_t c, int tag, longint t_lo);
-    clm_tb_resp_t resp;
-    fm.wait_resp(tag, resp);
-    fm.settle(c, tag, t_lo, resp, ST_OK);
-  endtask
-
   // STATUS read with its access phase in cycle t, from a falling edge
   task automatic status_at(longint t, output bit [31:0] value);
     while (env.now + 3 < t) @(negedge env.apb.clk);
@@ -1870,13 +1870,11 @@ class clm_tb_test_host_down_tail extends clm_tb_ops_base;
     clm_tb_req tail[$];
     clm_tb_cmd_t down;
     clm_tb_exec_cmd entry;
-    clm_tb_resp_t resp;
     clm_tb_op op;
     longint t_push;
     longint stop;
     longint t_end;
     int tag;
-    bit slverr;
     bit shared = 0;
     if (!prompt) fm.enable_interrupts(1 << INT_RESP);
     memory.stall_from = env.now;
@@ -1885,21 +1883,15 @@ class clm_tb_test_host_down_tail extends clm_tb_ops_base;
     // HOST_DOWN taken by the idle executor, with the read of the host timed against its stop
     dropped = env.host[h].make(0, 1, env.addr_of(h, 0, offset + 'h20), 7, 5, BURST_INCR);
     first.push_back(dropped);
-    down.opcode = OP_HOST_DOWN;
-    down.arg = '{32'(h), 0, 0, 0};
     @(negedge env.apb.clk);
     t_push = env.now;
     stop   = t_push + push_cycles + 1 + DOWN_STOP_CYCLES;
     fork
       reads_at(first, stop + lead);
     join_none
-    sb.host_going_down[h] = 1;
-    model.propose(down, t_push, fm.tag_next);
+    push_only(OP_HOST_DOWN, 32'(h), 0, 0, 0, down, tag, t_push, entry);
     op = model.proposal_op;
     check(op != null, $sformatf("the model does not take HOST_DOWN of host %0d as starting", h));
-    fm.push(down, tag, slverr);
-    check(!slverr, "HOST_DOWN refused with PSLVERR");
-    entry = sb.last_cmd;
     check(entry.exact() && entry.t_lo == entry.t_write + 1, $sformatf(
           "HOST_DOWN written in cycle %0d alone is taken in cycles %0d to %0d",
           entry.t_write,
@@ -1918,8 +1910,7 @@ class clm_tb_test_host_down_tail extends clm_tb_ops_base;
       tail.push_back(env.host[others[i]].make(
                      0, 2, env.addr_of(others[i], 0, offset + 'h100), 0, 6, BURST_INCR));
     reads_at(tail, stop + after);
-    fm.wait_resp(tag, resp);
-    fm.settle(down, tag, t_push, resp, ST_OK);
+    settle_ok(down, tag, t_push);
     t_end = env.now + 5000;
     while (!tail[0].done || !tail[1].done) begin
       if (env.now > t_end) sb.fail("reads after the stop not answered");
