@@ -102,6 +102,9 @@ Output, maximum                 1,875 ps (60%)                   20% of wire plu
 Output, minimum                 -50 ps                           the receiving register's hold time and the skew allowed
                                                                  between the clock trees of two units at the fast corner
 Input to output (feedthrough)   1,250 ps (40%) inside the unit   one unit share, for a crossbar or grant path between registered ports
+Input drive                     ``BUFx4_ASAP7_75t_R``            the last repeater of the top-level wire
+Output load                     10 fF                            about 50 um of M4 to the wire's first repeater (0.17 fF per um)
+                                                                 and that repeater's input pin, rounded up
 ==============================  ===============================  =============================================
 
 Every port delay is taken from the clock pin of one of the unit's own

@@ -36,6 +36,13 @@ set in_min 30
 set out_min -50
 
 set data_inputs [all_inputs -no_clocks]
+
+# top-level wire
+# Every port sits on a repeated top-level wire. An input is driven by the wire's last repeater,
+# taken as BUFx4, and an output drives about 50 um of M4 to the first repeater, 9 fF with that
+# repeater's pin at the platform's 0.17 fF per um, rounded up to 10 fF.
+set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_inputs
+set_load 10 [all_outputs]
 set reference [get_pins $neighbor_clock]
 set_input_delay -max $io_max -clock clk -reference_pin $reference $data_inputs
 set_input_delay -min $in_min -clock clk -reference_pin $reference $data_inputs
