@@ -296,7 +296,7 @@ byte. A burst touches at most five lines (an unaligned narrow INCR burst of
 256 bytes touches five).
 
 The following bursts are answered SLVERR with no memory access and logged as
-decode errors:
+decode errors, also when their address hits no window:
 
 * FIXED bursts,
 * AxSIZE above 6,
@@ -344,7 +344,9 @@ line of the request (64 each). The port allocates at most one request a cycle,
 alternating between reads and writes when both wait, and allocates nothing
 while the token bucket is negative. A host can therefore have up to 66 reads
 and 66 writes outstanding, two of each waiting in the input register without a
-tag. W beats are accepted in AW order, from the cycle after their AW is
+tag. A write-buffer line is free again once its memory port has accepted the
+line, so a host holding BREADY low can still have 66 four-line writes
+outstanding. W beats are accepted in AW order, from the cycle after their AW is
 allocated.
 
 Memory transactions
@@ -371,8 +373,9 @@ response from before a reset whose ID already holds a new line of its kind
 cannot be told apart from that line's response, and is taken as it.
 
 At most one access per line is outstanding at a DRAM controller. Accesses to a
-line are issued in their admission order, and each is issued only after the one
-before it has completed (R received, or B received).
+line are issued in their admission order, and each is issued (for a write, both
+its AW and its W) only after the one before it has completed (R received, or B
+received).
 
 Address translation
 -------------------
@@ -470,7 +473,9 @@ A line is admitted when its memory port's arbiter grants it a tracker entry.
 Admission defines the order of accesses to a line. Accesses to a line reach the
 DRAM controller in admission order, one at a time. A read returns the data of
 the latest write to its line that was admitted before it, or zeros if the last
-thing admitted to the line was a zero-fill write.
+thing admitted to the line was a zero-fill write. When that write is a host
+write that the DRAM controller answered with an error, the read returns what
+memory holds, because the block does not repeat such a write.
 
 Requests that meet on one line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -548,6 +553,11 @@ no line of h's old epoch is left.
 * An owner's release then zero-fills the extent and completes when every
   zero-fill write has its B. The ownership entry becomes FREE.
 
+The engine runs the releases in its queue one at a time, in command order, each
+through its fence, zero-fill and completion. A sharer's release therefore waits
+behind the zero-fill of an owner's release queued before it, however long that
+takes.
+
 Zero-fill writes are admitted after every access of the old epoch has
 completed, so they follow every earlier access to the extent. Each memory port
 p of the 2^P in use writes zeros over the port-local lines
@@ -580,7 +590,8 @@ ARREADY low and RVALID and BVALID low. The last handshake of the host on every
 channel therefore falls in the cycle before the stop or earlier, an R or B
 that is waiting is withdrawn, and a read burst can end without RLAST. Every
 request not yet admitted is dropped and never answered, a partly received write
-burst included.
+burst included. A failed request is logged if its check (cycle 5 in Latency)
+came before the stop, and not otherwise.
 
 From the cycle of the stop the arbiters of the memory ports start no piece of
 h. A piece whose first line was admitted before that cycle is admitted whole,
@@ -609,7 +620,8 @@ stop has no bound while software leaves that FIFO full.
 
 HOST_DOWN completes when the host holds no line and no tracker entry and every
 earlier operation for h has completed. The host stays down until HOST_UP, which
-restarts its port with no request in flight. Its extents stay mapped.
+restarts its port with no request in flight and reopens it in cycle T + 3, T
+being the cycle in which the executor takes HOST_UP. Its extents stay mapped.
 
 Commands against pending operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -703,15 +715,16 @@ Executor timing
 
 The executor takes the command at the head of the queue in a cycle in which it
 is idle, initialization has completed, the response FIFO is not full and no
-finished operation waits for it. A finished operation is taken ahead of a
-command whenever the completion FIFO has room. A command whose CMD write has
-its access phase in cycle A is taken in cycle A + 1 at the earliest. It is
-taken in A + 1 when in that cycle it is alone in the queue, the executor is
-idle, the response FIFO is not full and no finished operation is taken. Every
-cycle from A + 1 until the command is taken is one in which the executor is
-busy with a command ahead of it or with a finished operation, or waits because
-the response FIFO is full. A RESP_POP write whose access phase is in cycle P
-leaves room in the response FIFO from cycle P + 1.
+finished operation is taken. A finished operation is taken ahead of a command
+whenever the completion FIFO has room. While that FIFO is full it waits, and
+commands are still taken. A command whose CMD write has its access phase in
+cycle A is taken in cycle A + 1 at the earliest. It is taken in A + 1 when in
+that cycle it is alone in the queue, the executor is idle, the response FIFO
+is not full and no finished operation is taken. Every cycle from A + 1 until
+the command is taken is one in which the executor is busy with a command ahead
+of it or with a finished operation, or waits because the response FIFO is full.
+A RESP_POP write whose access phase is in cycle P leaves room in the response
+FIFO from cycle P + 1.
 
 The table gives the cycles from taking a command or a finished operation to the
 first cycle in which the executor can take the next. The response of a command
@@ -1017,14 +1030,15 @@ holding one event loses each further event of those sources. READ_LOG returns an
      - type: 0 decode error, 1 isolation violation, 2 poison, 3 memory error
    * - RESP_DATA0
      - [7:4]
-     - host (0 for a response without a line)
+     - host (the releasing host for a zero-fill write, 0 for a response without
+       a line)
    * - RESP_DATA0
      - [10:8]
      - memory port (0 for host events)
    * - RESP_DATA0
      - [23:16]
-     - AXI ID for host events; the host port's request tag for memory events;
-       RID or BID for a response without a line
+     - AXI ID for host events; the host port's request tag for memory events,
+       0 for a zero-fill write; RID or BID for a response without a line
    * - RESP_DATA1
      - [31:0]
      - address bits 31 to 0
@@ -1033,9 +1047,12 @@ holding one event loses each further event of those sources. READ_LOG returns an
      - address bits 51 to 32
    * - RESP_DATA3
      - [31:0]
-     - timestamp: the cycle of the event, counted from reset, wrapping
+     - timestamp: the cycle of the event, 0 in the first cycle after reset,
+       wrapping
 
-The address is the request's host address for host events and the line's
+A failed host request is stamped with the cycle after its check (cycle 6 in
+Latency), a memory event with the second cycle after its R or B handshake. The
+address is the request's host address for host events and the line's
 port-local byte address for memory events. A response without a line, an R or
 B whose ID has no outstanding line of its kind, is logged as a memory error of
 its memory port with the address all ones (0xF_FFFF_FFFF_FFFF), which no line
@@ -1084,7 +1101,7 @@ tags, queues, trackers, the engine, the command and response FIFOs, the error
 log, the configuration registers (to the reset values above) and the epochs.
 RAM contents are not cleared by reset. After reset the extent map writes every
 forward map entry invalid and every ownership entry FREE, all hosts in parallel
-and the ownership table in banks, within 2,048 cycles in the large build.
+and the ownership table in banks, within 2,048 cycles in either build.
 STATUS.INIT_DONE then rises.
 
 Host ports hold AWREADY, WREADY and ARREADY low during reset and until
@@ -1164,7 +1181,9 @@ Targets
        fixed 40-cycle latency with no backpressure, both builds
      - at least 90% of cycles on every memory port
    * - Fairness, one host offering four times its share against 15 at equal
-       weight, over 100,000 cycles
+       weight that each offer twice their share, delivered bandwidth counted
+       in lines moved at the memory ports (the lines the deficit counters
+       charge), over 100,000 cycles
      - every host within 5% of its weighted share
    * - Unloaded read latency
      - at most 8 cycles from host port to memory port and at most 4 cycles back
