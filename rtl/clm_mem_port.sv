@@ -116,6 +116,9 @@ module clm_mem_port
   logic                        wr_sent_valid;
   logic      [  TRK_IDX_W-1:0] wr_sent_idx;
   logic      [  TRK_IDX_W-1:0] wack_idx;
+  logic                        resp_ready_r;
+  logic                        r_seen;
+  logic                        b_seen;
   logic                        r_take;
   logic                        b_take;
   logic                        r_stray;
@@ -244,21 +247,29 @@ module clm_mem_port
       .o_wack_idx       (wack_idx)
   );
 
-  assign o_awlen = '0;
-  assign o_awsize = AXI_SIZE_LINE;
+  assign o_awlen   = '0;
+  assign o_awsize  = AXI_SIZE_LINE;
   assign o_awburst = AXI_BURST_INCR;
-  assign o_wlast = 1'b1;
+  assign o_wlast   = 1'b1;
 
-  // every outstanding line owns a read buffer slot and a tracker entry
-  assign o_rready = 1'b1;
-  assign o_bready = 1'b1;
+  // every outstanding line owns a read buffer slot and a tracker entry, so r and b wait only
+  // while the block is in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) resp_ready_r <= 1'b0;
+    else resp_ready_r <= 1'b1;
+  end
+
+  assign o_rready = resp_ready_r;
+  assign o_bready = resp_ready_r;
+  assign r_seen   = i_rvalid && resp_ready_r;
+  assign b_seen   = i_bvalid && resp_ready_r;
 
   // a response is taken only for a line of its kind outstanding at the dram, any other is
   // dropped and logged, because a controller that missed a reset of the block can send one
-  assign r_take = i_rvalid && rd_out_r[i_rid];
-  assign b_take = i_bvalid && wr_out_r[i_bid];
-  assign r_stray = i_rvalid && !rd_out_r[i_rid];
-  assign b_stray = i_bvalid && !wr_out_r[i_bid];
+  assign r_take   = r_seen && rd_out_r[i_rid];
+  assign b_take   = b_seen && wr_out_r[i_bid];
+  assign r_stray  = r_seen && !rd_out_r[i_rid];
+  assign b_stray  = b_seen && !wr_out_r[i_bid];
 
   always_comb begin
     for (int i = 0; i < TRK_ENTRIES; i++) begin

@@ -77,8 +77,15 @@ module clm_mgmt_apb
   logic                                read_only;
   logic                                refused;
   logic  [     APB_DW-1:0]             read_data;
+  logic                                ready_r;
 
-  assign access         = i_psel && i_penable;
+  // an access waits with pready low until the reset ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ready_r <= 1'b0;
+    else ready_r <= 1'b1;
+  end
+
+  assign access         = i_psel && i_penable && ready_r;
   assign write_access   = access && i_pwrite;
   assign read_access    = access && !i_pwrite;
 
@@ -272,7 +279,7 @@ module clm_mgmt_apb
 
   assign refused   = !known || (i_pwrite && read_only) ||
                      (i_pwrite && (i_paddr == REG_CMD) && cmd_full);
-  assign o_pready = 1'b1;
+  assign o_pready = ready_r;
   assign o_pslverr = access && refused;
   assign o_prdata = (read_access && known) ? read_data : '0;
 

@@ -214,6 +214,7 @@ module clm_mem_port_tb;
   bit allocate_on;
   bit check_quiet;
   bit reset_req;
+  bit resp_ready;
   logic [TRK_CNT_W-1:0] free_seen;
   logic [NUM_HOSTS-1:0][TRK_CNT_W-1:0] occ_seen;
   logic [NUM_HOSTS-1:0][1:0] busy_seen;
@@ -503,7 +504,9 @@ module clm_mem_port_tb;
       fail("ar burst fields wrong");
     if (o_awlen != 8'd0 || o_awsize != 3'd6 || o_awburst != AXI_BURST_INCR || !o_wlast)
       fail("aw or w burst fields wrong");
-    if (!o_rready || !o_bready) fail("r or b not always ready");
+    if (o_rready !== i_rst_n || o_bready !== i_rst_n) begin
+      fail("r or b ready differs from the reset sampled at the last edge");
+    end
   endtask
 
   task automatic step();
@@ -537,9 +540,10 @@ module clm_mem_port_tb;
       end
     end
 
-    // memory responses
+    // memory responses, held while the port is in reset
     r_pick = due_index(mem_reads);
     b_pick = due_index(mem_writes);
+    resp_ready = o_rready;
     i_rvalid = (r_pick >= 0);
     i_rlast = 1'b1;
     i_rid = '0;
@@ -630,7 +634,13 @@ module clm_mem_port_tb;
       if (i_rvalid) r_beats++;
     end
 
-    // r and b handshakes, both always ready
+    // r and b handshakes
+    if (!resp_ready) begin
+      r_pick  = -1;
+      b_pick  = -1;
+      stray_r = 1'b0;
+      stray_b = 1'b0;
+    end
     if (stray_r) expect_stray(1'b0, i_rid);
     if (stray_b) expect_stray(1'b1, i_bid);
     if (r_pick >= 0) begin
