@@ -34,11 +34,13 @@ falling edge.
        or random latency, random backpressure on every channel, refresh stalls,
        a forced stall window, poison and error responses (random or on chosen
        lines), out-of-order completion across IDs, and optionally W before AW.
-       It keeps the last accesses of every line in order, is reset with the
-       block, and can send R and B responses with no transfer behind them.
+       It keeps the last accesses of every line in order, holds an R or B
+       until RREADY or BREADY is high, is reset with the block, and can send
+       R and B responses with no transfer behind them.
    * - Fabric manager
      - ``clm_tb_fm``
-     - APB master. One task per command writes ARG0 to ARG3 and CMD and waits
+     - APB master. Each access stays in its access phase until PREADY is
+       high. One task per command writes ARG0 to ARG3 and CMD and waits
        for the response. An interrupt service reads responses and completion
        records whenever ``o_irq`` is high.
    * - Reference model
@@ -64,7 +66,9 @@ Checks
 
 Every test runs every check below, except the load-level bounds, which run in
 the tests named in their row. A failure calls ``$fatal`` with the cycle and the
-request, and a cycle watchdog ends a test that hangs. A passing test
+request, and a cycle watchdog ends a test that hangs. With ``+ready_rule_report``
+a failure of the ready rule below is printed instead and fails the test at its
+end, so that the test's own checks show what the fault leads to. A passing test
 prints ``PASS <name>`` and the counts of its cover points.
 
 .. list-table::
@@ -162,6 +166,13 @@ prints ``PASS <name>`` and the counts of its cover points.
        first edge of a reset at most one line of a memory port has its AW
        without its W, or its W without its AW.
        Initialization takes at most 2,048 cycles in the large build.
+   * - Ready rule
+     - In every cycle from the second edge of the run, PREADY and the RREADY
+       and BREADY of every memory port must equal ``i_rst_n`` as the edge
+       before sampled it. They are therefore low from the cycle after the
+       first edge of a reset through the first cycle after it, and high
+       otherwise. The DRAM model fails on an R or B handshake in those
+       cycles.
 
 Tests
 -----
@@ -268,12 +279,14 @@ examples of the interface specification and needs no design.
      - Reset of the block and its DRAM controllers in mid-traffic, with the
        DRAM models taking W beats slowly so that a write may be half sent at
        the reset. In the first cycle after the reset an APB read of ID starts,
-       and two hosts present a read and a two-beat write, which are taken
-       after INIT_DONE and answered DECERR. Every port is then written and
+       which must complete in the next cycle without a wait state, and two
+       hosts present a read and a two-beat write, which are taken after
+       INIT_DONE and answered DECERR. Every port is then written and
        read, and random traffic runs.
    * - ``stray_response``
      - A reset in mid-traffic, during which every DRAM model returns an R and
-       a B that must leave no log entry. With the block idle after
+       a B. Each must be held until the second cycle after the reset, taken
+       then and logged like the strays below. With the block idle after
        initialization, every port then returns, one at a time, R beats (OKAY,
        poison and SLVERR) and B responses (OKAY and SLVERR) on IDs that have
        no outstanding line, and port 0 returns an R on the ID of a write

@@ -11,12 +11,14 @@ typedef struct {
   strb_t strb;
 } clm_tb_w_t;
 
-// a response with no transfer behind it
+// a response with no transfer behind it, and the cycles in which it was first shown and taken
 typedef struct {
   int id;
   line_t data;
   int resp;
   bit poison;
+  longint t_shown;
+  longint t_taken;
 } clm_tb_stray_t;
 
 class clm_tb_dram;
@@ -50,6 +52,8 @@ class clm_tb_dram;
   bit keep_reads = 0;
   longint stall_from = -1;
   longint stall_until = -1;
+  longint stray_from = -1;
+  bit late_through_reset = 0;
   bit poison_line[addr_t];
   bit rerr_line[addr_t];
   int berr_count[addr_t];
@@ -79,6 +83,8 @@ class clm_tb_dram;
   bit r_stray;
   bit b_stray;
   longint strays_sent;
+  clm_tb_stray_t taken_r[$];
+  clm_tb_stray_t taken_b[$];
 
   // per-line access order, most recent last
   clm_tb_mem_event history[addr_t][$];
@@ -123,30 +129,42 @@ class clm_tb_dram;
 
   // queues an R on an id with no read outstanding, or a B on an id with no write outstanding
   function void send_stray_r(int id, line_t data, int resp, bit poison);
-    clm_tb_stray_t s = '{id: id, data: data, resp: resp, poison: poison};
+    clm_tb_stray_t s = '{
+        id: id,
+        data: data,
+        resp: resp,
+        poison: poison,
+        t_shown: -1,
+        t_taken: -1
+    };
     if (clm_tb_member(id, rd_id))
       sb.fail($sformatf("port %0d: stray R on id %0d, which has a read outstanding", port, id));
     stray_r.push_back(s);
   endfunction
 
   function void send_stray_b(int id, int resp);
-    clm_tb_stray_t s = '{id: id, data: '0, resp: resp, poison: 0};
+    clm_tb_stray_t s = '{id: id, data: '0, resp: resp, poison: 0, t_shown: -1, t_taken: -1};
     if (clm_tb_member(id, wr_id))
       sb.fail($sformatf("port %0d: stray B on id %0d, which has a write outstanding", port, id));
     stray_b.push_back(s);
   endfunction
 
-  // a response without a line is logged by its side of the port, except in reset
-  function void stray_taken(bit write, int id, bit rst_n);
-    if (sb.verbose) $display("%0d port %0d stray %s id %0d", sb.now, port, write ? "B" : "R", id);
+  // A response without a line is logged by its side of the port. One taken on the first edge of a
+  // reset counts as before it, and the reset clears the log.
+  function void stray_taken(bit write, clm_tb_stray_t s, bit rst_n);
+    if (sb.verbose) $display("%0d port %0d stray %s id %0d", sb.now, port, write ? "B" : "R", s.id);
     strays_sent++;
+    s.t_taken = sb.now;
+    if (write) taken_b.push_back(s);
+    else taken_r.push_back(s);
     sb.tally(write ? "memory.stray_b" : "memory.stray_r");
+    if (s.t_taken > s.t_shown) sb.tally(write ? "memory.b_held" : "memory.r_held");
     if (!rst_n) return;
     void'(sb.expect_log(
         EVT_MEM_ERROR,
         0,
         port,
-        id,
+        s.id,
         64'hF_FFFF_FFFF_FFFF,
         sb.now,
         sb.now + LOG_SLACK,
@@ -192,9 +210,12 @@ class clm_tb_dram;
     if (line_done.exists(line) && sb.now - line_done[line] <= 4) sb.tally("hazard.line_chained");
   endfunction
 
-  // the controller is reset with the block: every transfer it holds is dropped unanswered,
-  // and a write whose AW and W both arrived stays performed
+  // The controller is reset with the block: every transfer it holds is dropped unanswered, and a
+  // write whose AW and W both arrived stays performed. With late_through_reset it keeps its
+  // oldest read and write and answers them from the next cycle on, as strays.
   function void block_reset();
+    clm_tb_stray_t late_r[$];
+    clm_tb_stray_t late_b[$];
     if (aw_pend.size() + w_pend.size() > 1)
       sb.fail($sformatf(
               "port %0d: %0d AW and %0d W without their pair at the reset, at most one line may be half sent",
@@ -203,6 +224,17 @@ class clm_tb_dram;
               w_pend.size()
               ));
     if (aw_pend.size() + w_pend.size() > 0) sb.tally("reset.half_sent_write");
+    if (late_through_reset && rd.size() > 0) begin
+      int i = (r_sel >= 0) ? r_sel : 0;
+      late_r.push_back('{id: rd_id[i], data: rd[i].data,
+                       resp: rd[i].err ? RESP_SLVERR : RESP_OKAY, poison: rd[i].poison,
+                       t_shown: -1, t_taken: -1});
+    end
+    if (late_through_reset && wr.size() > 0) begin
+      int i = (b_sel >= 0) ? b_sel : 0;
+      late_b.push_back('{id: wr_id[i], data: '0, resp: wr_resp[i], poison: 0, t_shown: -1,
+                       t_taken: -1});
+    end
     foreach (rd[i]) rd[i].stale = 1;
     foreach (wr[i]) wr[i].stale = 1;
     rd.delete();
@@ -214,8 +246,8 @@ class clm_tb_dram;
     wr_resp.delete();
     aw_pend.delete();
     w_pend.delete();
-    stray_r.delete();
-    stray_b.delete();
+    stray_r = late_r;
+    stray_b = late_b;
     r_sel   = -1;
     b_sel   = -1;
     r_stray = 0;
@@ -228,13 +260,21 @@ class clm_tb_dram;
 
   function void sample (longint now, bit rst_n);
     bit data_cycle = 0;
-    if (vif.rready !== 1 || vif.bready !== 1)
-      sb.fail($sformatf("port %0d: RREADY or BREADY low", port));
     // the first edge of a synchronous reset still sees the state from before it
     if (!rst_n) begin
       if (rst_seen && (vif.arvalid || vif.awvalid || vif.wvalid))
         sb.fail($sformatf("port %0d: VALID driven in reset", port));
     end
+
+    // no response is taken after the first edge of a reset until the second cycle after it
+    if (rst_seen && ((vif.rvalid && vif.rready) || (vif.bvalid && vif.bready))) begin
+      string phase = "in reset";
+      if (rst_n) phase = "in the first cycle after a reset";
+      sb.fail($sformatf(
+              "port %0d: %s handshake %s", port, (vif.rvalid && vif.rready) ? "R" : "B", phase));
+    end
+    if (r_stray && vif.rvalid && stray_r[0].t_shown < 0) stray_r[0].t_shown = now;
+    if (b_stray && vif.bvalid && stray_b[0].t_shown < 0) stray_b[0].t_shown = now;
 
     if (!rst_n) begin
       ar_valid_since = -1;
@@ -310,7 +350,7 @@ class clm_tb_dram;
 
     // responses
     if (vif.rvalid && vif.rready && r_stray) begin
-      stray_taken(0, stray_r[0].id, rst_n);
+      stray_taken(0, stray_r[0], rst_n);
       void'(stray_r.pop_front());
       r_stray = 0;
     end else if (vif.rvalid && vif.rready) begin
@@ -336,7 +376,7 @@ class clm_tb_dram;
       data_cycle = 1;
     end
     if (vif.bvalid && vif.bready && b_stray) begin
-      stray_taken(1, stray_b[0].id, rst_n);
+      stray_taken(1, stray_b[0], rst_n);
       void'(stray_b.pop_front());
       b_stray = 0;
     end else if (vif.bvalid && vif.bready) begin
@@ -397,7 +437,7 @@ class clm_tb_dram;
       foreach (rd[i]) if (rd[i] == r_choice && rd_ready[i] <= now) r_sel = i;
       if (hold_r && r_sel >= 0) r_release--;
     end
-    if (r_sel < 0 && !r_stray && !stop && stray_r.size() > 0) r_stray = 1;
+    if (r_sel < 0 && !r_stray && !stop && stray_r.size() > 0 && now >= stray_from) r_stray = 1;
     vif.rvalid = (r_sel >= 0) || r_stray;
     if (r_sel >= 0) begin
       vif.rid   = 6'(rd_id[r_sel]);
@@ -413,7 +453,7 @@ class clm_tb_dram;
       vif.ruser = stray_r[0].poison;
     end
     if (b_sel < 0 && !b_stray && !stop && !hold_b) b_sel = pick(wr_ready, now);
-    if (b_sel < 0 && !b_stray && !stop && stray_b.size() > 0) b_stray = 1;
+    if (b_sel < 0 && !b_stray && !stop && stray_b.size() > 0 && now >= stray_from) b_stray = 1;
     vif.bvalid = (b_sel >= 0) || b_stray;
     if (b_sel >= 0) begin
       vif.bid   = 6'(wr_id[b_sel]);

@@ -26,11 +26,18 @@ class clm_tb_env;
   clm_tb_rng rng;
   longint now;
   longint watchdog = 200000;
+  longint t_assert = -1;
   longint t_release = -1;
   longint t_init = -1;
   bit in_reset = 1;
   bit drainer_on;
   clm_tb_target_t targets[$];
+
+  // ready rule: i_rst_n at the edge before, and the cycles that broke it
+  bit rst_n_before;
+  bit ready_report;
+  longint ready_faults;
+  string ready_first;
 
   function new(int num_hosts, int num_ports, int dev_aw, int fmap_entries, int own_entries,
                virtual clm_tb_apb_if apb, virtual clm_tb_host_if host_vif[MAX_HOSTS],
@@ -45,6 +52,7 @@ class clm_tb_env;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("watchdog=%d", watchdog));
+    ready_report = $test$plusargs("ready_rule_report");
     rng = new(seed);
     model = new(num_hosts, num_ports, dev_aw, fmap_entries, own_entries);
     sb = new(model, num_hosts, num_ports);
@@ -62,6 +70,7 @@ class clm_tb_env;
     bit rst_n = apb.rst_n;
     now++;
     sb.now = now;
+    check_readies(rst_n);
     foreach (dram[p]) dram[p].sample(now, rst_n);
     foreach (host[h]) host[h].sample(now, rst_n);
   endfunction
@@ -71,6 +80,35 @@ class clm_tb_env;
       clm_tb_fail($sformatf("watchdog: %s still running after %0d cycles", test_name, now));
     foreach (dram[p]) dram[p].drive(now);
     foreach (host[h]) host[h].drive(now);
+  endfunction
+
+  // PREADY, RREADY and BREADY show i_rst_n as the edge before sampled it, so they fall in the
+  // cycle after the first edge of a reset and rise in the second cycle after the reset
+  function void check_readies(bit rst_n);
+    if (now > 1) begin
+      ready_rule("PREADY", -1, apb.pready);
+      foreach (dram[p]) begin
+        ready_rule("RREADY", p, dram[p].vif.rready);
+        ready_rule("BREADY", p, dram[p].vif.bready);
+      end
+    end
+    rst_n_before = rst_n;
+  endfunction
+
+  // With +ready_rule_report a fault is printed and fails the test at its end, so that the test's
+  // own checks show what the fault leads to.
+  function void ready_rule(string name, int port, logic value);
+    string text;
+    string level = "low";
+    if (value === rst_n_before) return;
+    if (rst_n_before) level = "high";
+    if (port >= 0) name = $sformatf("%s of port %0d", name, port);
+    text = $sformatf("%s is %b in the cycle after an edge that sampled i_rst_n %s", name, value,
+                     level);
+    if (!ready_report) sb.fail(text);
+    ready_faults++;
+    if (ready_faults == 1) ready_first = $sformatf("cycle %0d: %s", now, text);
+    if (ready_faults <= 10) $display("ready rule broken at cycle %0d: %s", now, text);
   endfunction
 
   task automatic cycles(int count);
@@ -86,11 +124,13 @@ class clm_tb_env;
     apb.rst_n = 0;
     fm.idle_bus();
     in_reset = 1;
+    t_assert = now + 1;
     if (now > 2) $display("block reset asserted at cycle %0d", now + 1);
     if (sb.outstanding_total() > 0) sb.tally("reset.mid_traffic");
   endtask
 
-  task automatic release_reset();
+  // keep_lock leaves the bus to a test whose access runs on across the release
+  task automatic release_reset(bit keep_lock = 0);
     @(negedge apb.clk);
     apb.rst_n = 1;
     t_release = now + 1;
@@ -106,7 +146,7 @@ class clm_tb_env;
       host[h].t_first_ready   = -1;
       host[h].t_first_arready = -1;
     end
-    fm.unlock();
+    if (!keep_lock) fm.unlock();
   endtask
 
   task automatic reset_block(int hold = 8, bit wait_init = 1);
@@ -374,6 +414,9 @@ class clm_tb_env;
     wait_idle();
     drain_log();
     sb.final_check();
+    if (ready_faults > 0)
+      sb.fail($sformatf(
+              "%0d cycles broke the ready rule, the first at %s", ready_faults, ready_first));
     report();
     sb.report_cover();
     $display("PASS %s", test_name);

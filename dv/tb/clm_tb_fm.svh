@@ -24,6 +24,11 @@ class clm_tb_fm;
   clm_tb_resp_t resp_q[$];
   longint comp_count;
 
+  // cycles of the last access: setup phase, first access phase, and the one that completed it
+  longint t_setup;
+  longint t_access;
+  longint t_done;
+
   function new(clm_tb_env env, virtual clm_tb_apb_if vif, clm_tb_model model, clm_tb_scoreboard sb);
     this.env = env;
     this.vif = vif;
@@ -52,18 +57,29 @@ class clm_tb_fm;
   task automatic access (bit write, int addr, bit [31:0] wdata, output bit [31:0] rdata,
                          output bit slverr);
     @(negedge vif.clk);
+    transfer(write, addr, wdata, rdata, slverr);
+  endtask
+
+  // An access whose setup phase starts at this falling edge. The access phase is held until an
+  // edge samples PREADY high, and the cycles of its phases are kept for the tests.
+  task automatic transfer(bit write, int addr, bit [31:0] wdata, output bit [31:0] rdata,
+                          output bit slverr);
     vif.psel = 1;
     vif.penable = 0;
     vif.pwrite = write;
     vif.paddr = 12'(addr);
     vif.pwdata = wdata;
+    t_setup = env.now + 1;
     @(negedge vif.clk);
     vif.penable = 1;
+    t_access = env.now + 1;
     @(posedge vif.clk);
-    if (vif.pready !== 1) sb.fail("APB: PREADY low");
+    while (vif.pready !== 1) @(posedge vif.clk);
     rdata  = vif.prdata;
     slverr = vif.pslverr;
     @(negedge vif.clk);
+    t_done = env.now;
+    if (t_done > t_access) sb.tally("apb.held");
     idle_bus();
   endtask
 

@@ -1220,6 +1220,9 @@ endclass
 // helpers of the reset tests
 class clm_tb_reset_base extends clm_tb_ops_base;
   clm_tb_traffic gens[$];
+  int want_port[$];
+  int want_id[$];
+  bit [31:0] lost_before;
 
   function new(clm_tb_env env);
     super.new(env);
@@ -1268,120 +1271,6 @@ class clm_tb_reset_base extends clm_tb_ops_base;
                 "port %0d: DRAM model holds %0d transfers in reset", p, env.dram[p].outstanding()));
     end
   endtask
-
-  // every port written and read back, then random traffic again
-  task automatic after_reset(int cycles, bit remap);
-    foreach (env.dram[p]) env.dram[p].configure(5, 40, 90);
-    if (remap) begin
-      env.targets.delete();
-      map_hosts(2, 0);
-    end
-    for (int p = 0; p < env.num_ports; p++) begin
-      write_read(0, addr_on_port(0, 0, p, 3), 1);
-      write_read(0, addr_on_port(0, 1, p, 5), 2);
-    end
-    start_traffic(0);
-    env.cycles(cycles);
-    stop_traffic();
-    env.wait_idle();
-  endtask
-endclass
-
-// reset in mid-traffic with the DRAM controllers reset too, and host and APB accesses in the
-// first cycle after it
-class clm_tb_test_reset_first_cycle extends clm_tb_reset_base;
-  function new(clm_tb_env env);
-    super.new(env);
-  endfunction
-
-  task automatic body();
-    clm_tb_req first_read, first_write;
-    addr_t addr0, addr1;
-    bit [31:0] value;
-    bit slverr;
-    env.watchdog = 300000;
-    env.start();
-    map_hosts(2, 0);
-    addr0 = env.addr_of(0, 0, 64'h1C0);
-    addr1 = env.addr_of(1, 1, 64'h300);
-    foreach (env.dram[p]) begin
-      env.dram[p].configure(5, 60, 80);
-      env.dram[p].w_ready_pct = 30;
-    end
-    start_traffic(2);
-    for (int i = 0; i < 8; i++) begin
-      void'(env.host[0].read(i % 4, env.addr_of(0, i % 2, 64'h40 * i)));
-      void'(env.host[1].write(i % 4, env.addr_of(1, i % 2, 64'h80 * i), 1));
-    end
-    env.cycles(300);
-    wait_sent(0);
-    wait_sent(1);
-    wait_memory_busy();
-
-    // hosts 0 and 1 present a new request in the first cycle after the reset, gaps off
-    env.host[0].gap_pct = 0;
-    env.host[1].gap_pct = 0;
-    env.assert_reset();
-    check_memory_dropped(5);
-    env.cycles(1);
-    first_read  = env.host[0].read(5, addr0);
-    first_write = env.host[1].write(6, addr1, 1);
-    env.release_reset();
-
-    // the APB setup phase in the same cycle
-    fm.lock();
-    env.apb.psel = 1;
-    env.apb.penable = 0;
-    env.apb.pwrite = 0;
-    env.apb.paddr = 12'(REG_ID);
-    @(negedge env.apb.clk);
-    env.apb.penable = 1;
-    @(posedge env.apb.clk);
-    value  = env.apb.prdata;
-    slverr = env.apb.pslverr;
-    @(negedge env.apb.clk);
-    fm.idle_bus();
-    fm.unlock();
-    check(value == ID_VALUE && !slverr, $sformatf(
-          "ID read in the first cycle after reset gave 0x%08h, PSLVERR %0d", value, slverr));
-    check(first_read.t_issue == env.t_release - 1 && first_write.t_issue == env.t_release - 1,
-          $sformatf(
-          "host requests shown at cycles %0d and %0d, reset released at %0d",
-          first_read.t_issue + 1,
-          first_write.t_issue + 1,
-          env.t_release
-          ));
-
-    env.init();
-    env.wait_host(0);
-    env.wait_host(1);
-    check(first_read.rresp.size() == 1 && first_read.rresp[0] == RESP_DECERR,
-          "the read of the first cycle after reset sees no window");
-    check(first_write.bresp == RESP_DECERR,
-          "the write of the first cycle after reset sees no window");
-    check(first_read.t_acc == env.host[0].t_first_arready, $sformatf(
-          "the first-cycle AR accepted at %0d, ARREADY first high at %0d",
-          first_read.t_acc,
-          env.host[0].t_first_arready
-          ));
-    sb.tally("reset.first_cycle_access");
-    stop_traffic();
-    foreach (env.host[h]) env.host[h].gap_pct = 0;
-    env.wait_idle();
-    after_reset(1500, 1);
-  endtask
-endclass
-
-// R and B with ids that have no outstanding line of their kind: in reset, with the block idle
-// and beside a held read and a held write
-class clm_tb_test_stray_response extends clm_tb_reset_base;
-  int want_port[$];
-  int want_id[$];
-  bit [31:0] lost_before;
-
-  function new(clm_tb_env env);
-    super.new(env);
-  endfunction
 
   task automatic wait_strays(longint count);
     longint t_end = env.now + 2000;
@@ -1449,6 +1338,142 @@ class clm_tb_test_stray_response extends clm_tb_reset_base;
     lost_before = lost;
   endtask
 
+  // the last stray R and B of every port, first shown in cycles t_shown_lo to t_shown_hi and
+  // taken in cycle t_taken
+  function void check_taken(longint t_shown_lo, longint t_shown_hi, longint t_taken);
+    foreach (env.dram[p]) begin
+      clm_tb_stray_t last[2];
+      check(env.dram[p].taken_r.size() > 0 && env.dram[p].taken_b.size() > 0, $sformatf(
+            "port %0d: %0d R and %0d B strays taken",
+            p,
+            env.dram[p].taken_r.size(),
+            env.dram[p].taken_b.size()
+            ));
+      last = '{env.dram[p].taken_r[$], env.dram[p].taken_b[$]};
+      foreach (last[i])
+      check(
+          last[i].t_shown >= t_shown_lo && last[i].t_shown <= t_shown_hi &&
+                last[i].t_taken == t_taken,
+          $sformatf(
+          "port %0d: %s id %0d shown at cycle %0d and taken at %0d, expected shown in %0d to %0d and taken at %0d",
+          p,
+          (i == 0) ? "R" : "B",
+          last[i].id,
+          last[i].t_shown,
+          last[i].t_taken,
+          t_shown_lo,
+          t_shown_hi,
+          t_taken
+          ));
+    end
+  endfunction
+
+  // every port written and read back, then random traffic again
+  task automatic after_reset(int cycles, bit remap);
+    foreach (env.dram[p]) env.dram[p].configure(5, 40, 90);
+    if (remap) begin
+      env.targets.delete();
+      map_hosts(2, 0);
+    end
+    for (int p = 0; p < env.num_ports; p++) begin
+      write_read(0, addr_on_port(0, 0, p, 3), 1);
+      write_read(0, addr_on_port(0, 1, p, 5), 2);
+    end
+    start_traffic(0);
+    env.cycles(cycles);
+    stop_traffic();
+    env.wait_idle();
+  endtask
+endclass
+
+// reset in mid-traffic with the DRAM controllers reset too, and host and APB accesses in the
+// first cycle after it
+class clm_tb_test_reset_first_cycle extends clm_tb_reset_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    clm_tb_req first_read, first_write;
+    addr_t addr0, addr1;
+    bit [31:0] value;
+    bit slverr;
+    env.watchdog = 300000;
+    env.start();
+    map_hosts(2, 0);
+    addr0 = env.addr_of(0, 0, 64'h1C0);
+    addr1 = env.addr_of(1, 1, 64'h300);
+    foreach (env.dram[p]) begin
+      env.dram[p].configure(5, 60, 80);
+      env.dram[p].w_ready_pct = 30;
+    end
+    start_traffic(2);
+    for (int i = 0; i < 8; i++) begin
+      void'(env.host[0].read(i % 4, env.addr_of(0, i % 2, 64'h40 * i)));
+      void'(env.host[1].write(i % 4, env.addr_of(1, i % 2, 64'h80 * i), 1));
+    end
+    env.cycles(300);
+    wait_sent(0);
+    wait_sent(1);
+    wait_memory_busy();
+
+    // hosts 0 and 1 present a new request in the first cycle after the reset, gaps off
+    env.host[0].gap_pct = 0;
+    env.host[1].gap_pct = 0;
+    env.assert_reset();
+    check_memory_dropped(5);
+    env.cycles(1);
+    first_read  = env.host[0].read(5, addr0);
+    first_write = env.host[1].write(6, addr1, 1);
+    env.release_reset();
+
+    // the APB setup phase in the same cycle, the access phase in the first with PREADY high
+    fm.lock();
+    fm.transfer(0, REG_ID, 0, value, slverr);
+    fm.unlock();
+    check(value == ID_VALUE && !slverr, $sformatf(
+          "ID read in the first cycle after reset gave 0x%08h, PSLVERR %0d", value, slverr));
+    check(fm.t_setup == env.t_release && fm.t_done == env.t_release + 1, $sformatf(
+          "ID read set up at cycle %0d and completed at %0d, reset released at %0d",
+          fm.t_setup,
+          fm.t_done,
+          env.t_release
+          ));
+    check(first_read.t_issue == env.t_release - 1 && first_write.t_issue == env.t_release - 1,
+          $sformatf(
+          "host requests shown at cycles %0d and %0d, reset released at %0d",
+          first_read.t_issue + 1,
+          first_write.t_issue + 1,
+          env.t_release
+          ));
+
+    env.init();
+    env.wait_host(0);
+    env.wait_host(1);
+    check(first_read.rresp.size() == 1 && first_read.rresp[0] == RESP_DECERR,
+          "the read of the first cycle after reset sees no window");
+    check(first_write.bresp == RESP_DECERR,
+          "the write of the first cycle after reset sees no window");
+    check(first_read.t_acc == env.host[0].t_first_arready, $sformatf(
+          "the first-cycle AR accepted at %0d, ARREADY first high at %0d",
+          first_read.t_acc,
+          env.host[0].t_first_arready
+          ));
+    sb.tally("reset.first_cycle_access");
+    stop_traffic();
+    foreach (env.host[h]) env.host[h].gap_pct = 0;
+    env.wait_idle();
+    after_reset(1500, 1);
+  endtask
+endclass
+
+// R and B with ids that have no outstanding line of their kind: in reset, with the block idle
+// and beside a held read and a held write
+class clm_tb_test_stray_response extends clm_tb_reset_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
   task automatic body();
     int used[$];
     clm_tb_req wr_req, rd_req;
@@ -1462,18 +1487,27 @@ class clm_tb_test_stray_response extends clm_tb_reset_base;
     env.cycles(400);
     wait_memory_busy();
 
-    // strays while the reset is held are discarded without a log entry
+    // strays shown in reset are held until the readies rise in the second cycle after it, and are
+    // then taken and logged
     env.assert_reset();
     check_memory_dropped(2);
     foreach (env.dram[p]) begin
       used.delete();
       env.dram[p].send_stray_r(free_id(used), env.rng.line(), RESP_SLVERR, 1);
       env.dram[p].send_stray_b(free_id(used), RESP_SLVERR);
+      want_port.push_back(p);
+      want_id.push_back(used[0]);
+      want_port.push_back(p);
+      want_id.push_back(used[1]);
     end
+    env.cycles(6);
+    foreach (env.dram[p])
+      check(env.dram[p].strays_sent == 0, $sformatf(
+            "port %0d: %0d stray responses taken in reset", p, env.dram[p].strays_sent));
     total += 2 * env.num_ports;
-    wait_strays(total);
-    env.cycles(2);
     env.release_reset();
+    wait_strays(total);
+    check_taken(env.t_assert + 1, env.t_release - 1, env.t_release + 1);
     env.init();
     stop_traffic();
     env.wait_idle();
@@ -1481,7 +1515,7 @@ class clm_tb_test_stray_response extends clm_tb_reset_base;
     map_hosts(2, 0);
     // Traffic runs on across the reset into hosts with no window, and a host whose read and
     // write fail in one cycle loses one of the two decode errors at its holding register.
-    read_entries(0, 1);
+    read_entries(2 * env.num_ports, 1);
 
     // with the block idle no id has a line outstanding; one port at a time, so that none is lost
     foreach (env.dram[p]) begin

@@ -294,10 +294,4 @@ module clm_tb_top
   assert property (@(posedge clk) !apb_if.rst_n && rst_held |-> m_awvalid == '0 && m_wvalid == '0 && m_arvalid == '0)
   else $fatal(1, "memory port valid in reset");
 
-  assert property (@(posedge clk) m_rready == '1 && m_bready == '1)
-  else $fatal(1, "memory port RREADY or BREADY low");
-
-  assert property (@(posedge clk) apb_if.rst_n |-> apb_if.pready)
-  else $fatal(1, "PREADY low");
-
 endmodule
