@@ -298,6 +298,29 @@ examples of the interface specification and needs no design.
        on across the reset into hosts with no window, and the decode errors it
        loses at a host's holding register are left to the scoreboard's log
        accounting, so LOST must only not rise after that.
+   * - ``reset_apb_write``
+     - A write of 0x1F to INT_ENABLE with its setup phase in the second cycle
+       of a nine-cycle reset of the block alone and its access phase in the
+       third. It must complete in the second cycle after the reset, and
+       INT_ENABLE must then read 0x1F.
+   * - ``reset_apb_cmd``
+     - As ``reset_apb_write`` with a READ_LOG written to CMD. The write must
+       complete in the second cycle after the reset, and the command must be
+       answered LOG_EMPTY after initialization.
+   * - ``reset_late_response``
+     - A reset in mid-traffic while every DRAM model holds at least two reads
+       and two writes. The models are kept out of the reset and show the R
+       of their oldest read and the B of their oldest write from the second
+       cycle of the reset. Neither may be taken before the second cycle after
+       the reset, and both must be taken then and logged as responses with no
+       outstanding line. Every port is then written and read, and random
+       traffic runs.
+   * - ``reset_first_held``
+     - A write of INT_ENABLE with its access phase in the first cycle after an
+       eight-cycle reset, and a stray R and B at every memory port shown from
+       that cycle. Each must be held one cycle and completed in the second
+       cycle after the reset, the write must take effect, and the R and B
+       must be logged.
    * - ``qos_quota``
      - One memory port holds every read at memory while the hosts queue more:
        one host at quota 7 in single lines and at quota 10 in four-line
@@ -459,8 +482,12 @@ reports each point as hit or missed, and a missed point fails the target.
      - ``qos_cap_zero``
    * - Reset
      - ``reset.mid_traffic``, ``reset.first_cycle_access``,
-       ``reset.half_sent_write``, ``memory.stray_r``, ``memory.stray_b``
-     - ``reset``, ``reset_queued``, ``reset_first_cycle``, ``stray_response``
+       ``reset.half_sent_write``, ``memory.stray_r``, ``memory.stray_b``,
+       ``apb.held`` (an APB access held by PREADY low), ``memory.r_held`` and
+       ``memory.b_held`` (a stray R or B held by RREADY or BREADY low)
+     - ``reset``, ``reset_queued``, ``reset_first_cycle``, ``stray_response``,
+       ``reset_apb_write``, ``reset_apb_cmd``, ``reset_late_response``,
+       ``reset_first_held``
    * - Fabric-manager churn
      - ``churn.link_drop``, ``churn.vacate`` (every holding of a host
        released before SET_WINDOW), with the command and fence points above
@@ -546,6 +573,8 @@ answered with an error is still performed by the DRAM model. A DRAM model is
 reset with the block. On the first edge of the reset it takes that edge's
 handshakes and then drops every transfer it holds without a response, half-sent
 writes included, while a write whose AW and W had both arrived stays performed.
+In ``reset_late_response`` it keeps its oldest read and write and answers them
+as responses with no outstanding line.
 
 The testbench computes the cycle T in which the executor takes each command
 from the executor timing of the interface specification. The lower bound is the

@@ -99,5 +99,6 @@ package clm_tb_pkg;
   `include "clm_tb_tests_ops.svh"
   `include "clm_tb_tests_exec.svh"
   `include "clm_tb_tests_qos.svh"
+  `include "clm_tb_tests_reset.svh"
 
 endpackage

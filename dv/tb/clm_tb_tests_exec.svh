@@ -194,6 +194,6 @@ function automatic clm_tb_test clm_tb_create_exec_test(string name, clm_tb_env e
       clm_tb_test_exec_cycles t = new(env);
       return t;
     end
-    default: return null;
+    default: return clm_tb_create_reset_test(name, env);
   endcase
 endfunction
