@@ -34,11 +34,13 @@ falling edge.
        or random latency, random backpressure on every channel, refresh stalls,
        a forced stall window, poison and error responses (random or on chosen
        lines), out-of-order completion across IDs, and optionally W before AW.
-       It keeps the last accesses of every line in order, is reset with the
-       block, and can send R and B responses with no transfer behind them.
+       It keeps the last accesses of every line in order, holds an R or B
+       until RREADY or BREADY is high, is reset with the block, and can send
+       R and B responses with no transfer behind them.
    * - Fabric manager
      - ``clm_tb_fm``
-     - APB master. One task per command writes ARG0 to ARG3 and CMD and waits
+     - APB master. Each access stays in its access phase until PREADY is
+       high. One task per command writes ARG0 to ARG3 and CMD and waits
        for the response. An interrupt service reads responses and completion
        records whenever ``o_irq`` is high.
    * - Reference model
@@ -64,7 +66,9 @@ Checks
 
 Every test runs every check below, except the load-level bounds, which run in
 the tests named in their row. A failure calls ``$fatal`` with the cycle and the
-request, and a cycle watchdog ends a test that hangs. A passing test
+request, and a cycle watchdog ends a test that hangs. With ``+ready_rule_report``
+a failure of the ready rule below is printed instead and fails the test at its
+end, so that the test's own checks show what the fault leads to. A passing test
 prints ``PASS <name>`` and the counts of its cover points.
 
 .. list-table::
@@ -162,6 +166,13 @@ prints ``PASS <name>`` and the counts of its cover points.
        first edge of a reset at most one line of a memory port has its AW
        without its W, or its W without its AW.
        Initialization takes at most 2,048 cycles in the large build.
+   * - Ready rule
+     - In every cycle from the second edge of the run, PREADY and the RREADY
+       and BREADY of every memory port must equal ``i_rst_n`` as the edge
+       before sampled it. They are therefore low from the cycle after the
+       first edge of a reset through the first cycle after it, and high
+       otherwise. The DRAM model fails on an R or B handshake in those
+       cycles.
 
 Tests
 -----
@@ -268,12 +279,14 @@ examples of the interface specification and needs no design.
      - Reset of the block and its DRAM controllers in mid-traffic, with the
        DRAM models taking W beats slowly so that a write may be half sent at
        the reset. In the first cycle after the reset an APB read of ID starts,
-       and two hosts present a read and a two-beat write, which are taken
-       after INIT_DONE and answered DECERR. Every port is then written and
+       which must complete in the next cycle without a wait state, and two
+       hosts present a read and a two-beat write, which are taken after
+       INIT_DONE and answered DECERR. Every port is then written and
        read, and random traffic runs.
    * - ``stray_response``
      - A reset in mid-traffic, during which every DRAM model returns an R and
-       a B that must leave no log entry. With the block idle after
+       a B. Each must be held until the second cycle after the reset, taken
+       then and logged like the strays below. With the block idle after
        initialization, every port then returns, one at a time, R beats (OKAY,
        poison and SLVERR) and B responses (OKAY and SLVERR) on IDs that have
        no outstanding line, and port 0 returns an R on the ID of a write
@@ -285,6 +298,29 @@ examples of the interface specification and needs no design.
        on across the reset into hosts with no window, and the decode errors it
        loses at a host's holding register are left to the scoreboard's log
        accounting, so LOST must only not rise after that.
+   * - ``reset_apb_write``
+     - A write of 0x1F to INT_ENABLE with its setup phase in the second cycle
+       of a nine-cycle reset of the block alone and its access phase in the
+       third. It must complete in the second cycle after the reset, and
+       INT_ENABLE must then read 0x1F.
+   * - ``reset_apb_cmd``
+     - As ``reset_apb_write`` with a READ_LOG written to CMD. The write must
+       complete in the second cycle after the reset, and the command must be
+       answered LOG_EMPTY after initialization.
+   * - ``reset_late_response``
+     - A reset in mid-traffic while every DRAM model holds at least two reads
+       and two writes. The models are kept out of the reset and show the R
+       of their oldest read and the B of their oldest write from the second
+       cycle of the reset. Neither may be taken before the second cycle after
+       the reset, and both must be taken then and logged as responses with no
+       outstanding line. Every port is then written and read, and random
+       traffic runs.
+   * - ``reset_first_held``
+     - A write of INT_ENABLE with its access phase in the first cycle after an
+       eight-cycle reset, and a stray R and B at every memory port shown from
+       that cycle. Each must be held one cycle and completed in the second
+       cycle after the reset, the write must take effect, and the R and B
+       must be logged.
    * - ``qos_quota``
      - One memory port holds every read at memory while the hosts queue more:
        one host at quota 7 in single lines and at quota 10 in four-line
@@ -446,8 +482,12 @@ reports each point as hit or missed, and a missed point fails the target.
      - ``qos_cap_zero``
    * - Reset
      - ``reset.mid_traffic``, ``reset.first_cycle_access``,
-       ``reset.half_sent_write``, ``memory.stray_r``, ``memory.stray_b``
-     - ``reset``, ``reset_queued``, ``reset_first_cycle``, ``stray_response``
+       ``reset.half_sent_write``, ``memory.stray_r``, ``memory.stray_b``,
+       ``apb.held`` (an APB access held by PREADY low), ``memory.r_held`` and
+       ``memory.b_held`` (a stray R or B held by RREADY or BREADY low)
+     - ``reset``, ``reset_queued``, ``reset_first_cycle``, ``stray_response``,
+       ``reset_apb_write``, ``reset_apb_cmd``, ``reset_late_response``,
+       ``reset_first_held``
    * - Fabric-manager churn
      - ``churn.link_drop``, ``churn.vacate`` (every holding of a host
        released before SET_WINDOW), with the command and fence points above
@@ -533,6 +573,8 @@ answered with an error is still performed by the DRAM model. A DRAM model is
 reset with the block. On the first edge of the reset it takes that edge's
 handshakes and then drops every transfer it holds without a response, half-sent
 writes included, while a write whose AW and W had both arrived stays performed.
+In ``reset_late_response`` it keeps its oldest read and write and answers them
+as responses with no outstanding line.
 
 The testbench computes the cycle T in which the executor takes each command
 from the executor timing of the interface specification. The lower bound is the
