@@ -220,7 +220,8 @@ Memory ports (AXI4 master, one per memory port)
    * - ``i_m_bvalid``, ``o_m_bready``
      - in, out
      - 1
-     - write response handshake, BREADY always 1
+     - write response handshake, BREADY high except in reset and the cycle
+       after it (see Reset and initialization)
    * - ``i_m_bid``, ``i_m_bresp``
      - in
      - 6, 2
@@ -236,7 +237,8 @@ Memory ports (AXI4 master, one per memory port)
    * - ``i_m_rvalid``, ``o_m_rready``
      - in, out
      - 1
-     - read data handshake, RREADY always 1
+     - read data handshake, RREADY high except in reset and the cycle after
+       it (see Reset and initialization)
    * - ``i_m_rid``, ``i_m_rdata``, ``i_m_rresp``, ``i_m_rlast``
      - in
      - 6, 512, 2, 1
@@ -271,7 +273,8 @@ APB mailbox
    * - ``o_pready``
      - out
      - 1
-     - always 1, no wait states
+     - high except in reset and the cycle after it (see Reset and
+       initialization)
    * - ``o_pslverr``
      - out
      - 1
@@ -358,7 +361,8 @@ address is the port-local address of the line. Write strobes are the merged
 strobes of the host's write. Zero-fill writes have all strobes set and zero
 data.
 
-The block holds RREADY and BREADY high. An R beat with RUSER set (poison), or
+The block holds RREADY and BREADY high except in reset and the cycle after it
+(see Reset and initialization). An R beat with RUSER set (poison), or
 with RRESP other than OKAY, gives SLVERR on that line's beats at the host and a
 log entry. A B with BRESP other than OKAY gives a log entry, because the host's
 B has already been sent.
@@ -764,7 +768,8 @@ is in the response FIFO from that cycle.
 Register map
 ~~~~~~~~~~~~
 
-APB accesses complete in one cycle (PREADY is always high). Any offset not
+APB accesses complete in one cycle, with no wait states except in reset and
+the cycle after it (see Reset and initialization). Any offset not
 listed, unaligned ones included, is undefined. A read of an undefined address
 returns 0 with PSLVERR. A write to an undefined address, or
 to a read-only register, is ignored with PSLVERR. A read of a write-only
@@ -1104,18 +1109,30 @@ forward map entry invalid and every ownership entry FREE, all hosts in parallel
 and the ownership table in banks, within 2,048 cycles in either build.
 STATUS.INIT_DONE then rises.
 
-Host ports hold AWREADY, WREADY and ARREADY low during reset and until
-initialization completes. Memory ports hold RREADY and BREADY high throughout,
-reset included. Their ARVALID, AWVALID and WVALID come from registers that the
-reset clears, so up to the first rising edge that samples ``i_rst_n`` low they
-still show the state from before the reset, and an AR, AW or W handshake can
-complete on that edge. From the cycle after that edge the memory ports drive no
-VALID until lines are admitted after initialization. An R or B that arrives
-while ``i_rst_n`` is low is discarded and not logged. The APB mailbox accepts
-accesses from the first cycle after reset, and commands wait in the queue until
-initialization completes. The first access accepted at a host port after reset
-sees no window enabled and is answered DECERR, unless the windows and the map
-were programmed after the reset.
+The first cycle after reset is the cycle after the last rising edge of
+``i_clk`` that samples ``i_rst_n`` low. Host ports hold AWREADY, WREADY and
+ARREADY low during reset and until initialization completes. PREADY, and the
+RREADY and BREADY of every memory port, come from registers that the reset
+clears. Each is low from the cycle after the first rising edge that samples
+``i_rst_n`` low through the first cycle after reset, and high from the second
+cycle after reset. An APB access whose access phase falls while PREADY is low
+is held with PREADY low and no effect, and completes in the first cycle in
+which PREADY is high, with the effect and PSLVERR that the register map gives.
+Commands wait in the queue until initialization completes. An R or B presented
+while RREADY or BREADY is low is not taken, and the DRAM controller holds it.
+Once the ready is high it is taken, and because the reset left no line
+outstanding, it is discarded and logged as a response without a line (see
+Error log).
+
+The memory ports' ARVALID, AWVALID and WVALID also come from registers that the
+reset clears. Up to the first rising edge that samples ``i_rst_n`` low, these
+and the three ready outputs still show the state from before the reset, so an
+AR, AW, W, R or B handshake or an APB access can complete on that edge. An R,
+B or APB write that completes on that edge has no effect, and no log entry is
+made. From the cycle after that edge the memory ports drive no VALID until
+lines are admitted after initialization. The first access accepted at a host
+port after reset sees no window enabled and is answered DECERR, unless the
+windows and the map were programmed after the reset.
 
 A reset of the block alone loses every transaction in flight. Host requests get
 no response and must be abandoned by their masters. The DRAM controllers must
