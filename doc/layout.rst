@@ -124,7 +124,32 @@ A feedthrough path is the only timing exception. It is written as a maximum
 delay of 5,000 ps from the inputs to the outputs, which counts both port
 delays, so that the unit keeps 1,250 ps between its pins. The exception holds
 only where both neighbors register the ports at either end of the path, which
-the top level must keep. The feedthrough is timed on a virtual clock
+the top level must keep. The block does not keep it yet. Each feedthrough
+output below reaches logic in its receiving unit before a register, so the
+path takes part of the receiver's own share as well, and the unit layouts do
+not cover it.
+
+=================================================  ==================  ================================================
+Feedthrough output                                 Receiving unit      Logic before the first register
+=================================================  ==================  ================================================
+``clm_qos`` ``o_alloc_valid``, ``o_alloc``         memory port         tracker hazard check, entry state, AR register
+``clm_qos`` ``o_adm_valid``, ``o_adm_last``        host port           request lists' front and counts
+``clm_qos`` ``o_zero_grant``                       maintenance engine  zero-fill walkers
+``clm_ret_xbar`` ``o_gnt_valid``, ``o_gnt_host``   memory port         return lists, read buffer address, tracker frees
+``clm_ret_xbar`` ``o_host_valid``, ``o_host_ret``  host port           reorder queue and error state
+``clm_pull_net`` ``o_pull_ready``                  memory port         write launch and write pick
+``clm_extent_map`` ``o_lk_ready``                  host port           decode stage 5
+``clm_host_port`` ``o_lk_valid``                   extent map          forward map read
+``clm_host_port`` ``o_pend_busy``                  maintenance engine  host-down state
+``clm_maint`` ``o_op_ready``                       management          command executor
+``clm_mgmt`` ``o_done_ready``                      maintenance engine  operation counters
+=================================================  ==================  ================================================
+
+For the return grant, ``make synth-unit UNIT=clm_mem_port_ret`` (constraints of
+commit c71b0de, RTL unchanged since) gives 1,064.6 ps
+from ``i_ret_gnt_host`` to the return list's head register before placement,
+so with two 625 ps wires and the crossbar's 1,250 ps the path needs 3,573 ps,
+more than the period. The feedthrough is timed on a virtual clock
 (``clk_feedthrough``) that carries the same port delays without the reference
 pin, and paths between it and ``clk`` are false. On ``clk`` the input delay of
 such a path would carry the reference pin's propagated arrival and its output

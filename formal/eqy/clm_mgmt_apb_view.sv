@@ -77,7 +77,7 @@ module clm_mgmt_apb_view
       .i_comp       (i_comp)
   );
 
-  // an apb master takes PRDATA only in the access phase of a read
-  assign o_prdata = (i_psel && i_penable && !i_pwrite) ? slave_prdata : '0;
+  // an apb master takes PRDATA only in the access phase of a read, once PREADY is high
+  assign o_prdata = (i_psel && i_penable && !i_pwrite && o_pready) ? slave_prdata : '0;
 
 endmodule

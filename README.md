@@ -170,11 +170,15 @@ by unit from one configuration and one SDC, as
 [Colima-PMC layout](doc/layout.rst) explains. Every port delay is taken from
 the clock pin of one of the unit's own registers (commit 0de7e0e), inputs have
 a minimum delay of 30 ps (commit e5059db), and feed-through paths are timed on
-a virtual clock (commit 5a4ecde). The constraints have not changed since, and
-no unit's RTL has changed since the commit it was laid out at, except for
-assertions, which synthesis leaves out. A unit laid out before the last
-constraint change was timed again on its routed database under the current
-constraints (`make pnr-retime-<unit>`), and the table gives those figures.
+a virtual clock (commit 5a4ecde). Since commit e0de96f every input is also
+driven by a BUFx4 and every output carries 10 fF, for the top-level wire. The
+table gives the figures of the last passing run of each unit, all made before
+that commit, so they do not count the drive and load, and a unit passes under
+the current constraints only once it is laid out again. Apart from assertions,
+no unit's RTL has changed since the commit it was laid out at. A unit laid out
+before an earlier constraint change was timed again on its routed database
+(`make pnr-retime-<unit>`, last run at commit 0de7e0e), and the table gives
+those figures.
 Slack in ps:
 
 | Unit | Size | Laid out at | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
@@ -200,12 +204,13 @@ were stopped there for the build machine's memory, as
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Nine units pass `make pnr` under the current constraints and six have no final figures yet, see the table above and [Colima-PMC layout](doc/layout.rst). |
+| Layout incomplete | No unit has yet passed `make pnr` under the current constraints (commit e0de96f adds the input drive and output load). Nine units passed under the earlier ones, see the table above and [Colima-PMC layout](doc/layout.rst). At commit f51406d, management (small build) had -16.4 ps and the host port's read path -3.5 ps of setup slack at the slow corner after global-route repair, with their detailed routes still running when these figures were taken. |
 | Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. |
 | Thin margins in the release tests | The large build's `release_load` keeps 81.6% and the small build's `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
+| Feedthrough paths not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but eleven feedthrough outputs of QoS, the return crossbar, the pull network and four other units enter logic in their receiving unit before a register, as [Colima-PMC layout](doc/layout.rst) lists. Those paths are covered neither by the unit layouts nor by a top-level run. The return grant alone needs 3,573 ps by the budget's split (`make synth-unit UNIT=clm_mem_port_ret`). |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
 | Scoreboard limits after HOST_DOWN | The testbench knows the cycle of the stop exactly only when every response ahead of the HOST_DOWN has been read and every operation that may finish ahead of it has had its completion record read. Otherwise it bounds the stop, and between the bounds it passes an R, B or ready that follows the usual rules. The admission of a stopped host's last line by cycle S + 3 is not seen at the ports, and is used only to order the memory reads of dropped reads. `host_down_tail` fails when that tail is shortened to 0 or 2 cycles as a deliberate test bug in a copy. A memory read taken by an answered read is handed back to a dropped line one step only, so `host_down_tail_prompt`, which reads the completion record at once, fails on the scoreboard in both builds and is listed as known. Each piece of a dropped read must take a memory read on every line or none, but the pieces of a dropped write are not checked to reach memory whole. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
