@@ -330,6 +330,16 @@ examples of the interface specification and needs no design.
        32, 256 and 51 over the whole pass and 1 over 12,800 cycles. The
        zero-fill writes must take the programmed share of the port's cycles,
        plus at most the turns of the releasing host, within 5%.
+   * - ``qos_weight_ports``
+     - Two memory ports in use (P = 1, G = 8, no fold) with memory at a fixed
+       20-cycle latency. Hosts 0 to 3 keep 64 single-line reads outstanding
+       on 64 IDs at random lines of their four extents, host 0 at weight 2 and
+       the others at 1, then the same with writes. Then every host of the
+       build reads, with hosts 2, 7 and 13 at weights 2, 3 and 4 in the large
+       build and hosts 1 and 3 at weight 2 in the small one. Each host's share
+       of the reads or writes that reach each port over 10,000 cycles must lie
+       within 5% of its weighted share. Every share and each port's lines a
+       cycle are printed. It is listed as a known issue.
    * - ``host_down_comp_first``
      - HOST_DOWN of an idle host whose response is settled after its
        completion record has been read, and of a host with reads at memory
@@ -602,11 +612,11 @@ measured by their own tests.
 
 The interface specification gives no tolerance for a weighted share other than
 the 5% of the fairness target, and none for the zero-fill share, so
-``qos_weights`` and ``qos_zero_share`` apply those 5%. It gives no cycle in which
-a completed line's quota entry returns. The quota tests allow six cycles from
-the R at memory to the next AR, which are the four cycles of an unloaded read's
-return to the host port, a cycle for the arbiter to see the freed entry and the
-cycle from the grant to AR valid. A completion record is pushed only for an
-operation that started, so the model allows only OK for a HOST_DOWN or
-RELEASE_EXTENT whose completion record was read before its response was
-settled.
+``qos_weights``, ``qos_weight_ports`` and ``qos_zero_share`` apply those 5%. It
+gives no cycle in which a completed line's quota entry returns. The quota tests
+allow six cycles from the R at memory to the next AR, which are the four cycles
+of an unloaded read's return to the host port, a cycle for the arbiter to see
+the freed entry and the cycle from the grant to AR valid. A completion record
+is pushed only for an operation that started, so the model allows only OK for a
+HOST_DOWN or RELEASE_EXTENT whose completion record was read before its
+response was settled.

@@ -86,6 +86,11 @@ class clm_tb_dram;
   // every read while keep_reads is set
   clm_tb_mem_event reads_log[$];
 
+  // reads and writes by device extent, counted while dx_shift is set
+  int dx_shift = -1;
+  longint reads_by_dx[int];
+  longint writes_by_dx[int];
+
   // statistics
   longint data_cycles;
   longint r_beats;
@@ -161,6 +166,11 @@ class clm_tb_dram;
     ar_ready_pct = ready_pct;
     aw_ready_pct = ready_pct;
     w_ready_pct  = ready_pct;
+  endfunction
+
+  function void count_dx(ref longint counts[int], input addr_t dev_line);
+    int dx = int'(dev_line >> dx_shift);
+    counts[dx] = (counts.exists(dx) ? counts[dx] : 0) + 1;
   endfunction
 
   function void remember(clm_tb_mem_event ev);
@@ -255,6 +265,7 @@ class clm_tb_dram;
       if (sb.verbose) $display("%0d port %0d AR id %0d line 0x%0h", now, port, vif.arid, line);
       remember(ev);
       if (keep_reads) reads_log.push_back(ev);
+      if (dx_shift >= 0 && rst_n) count_dx(reads_by_dx, ev.dev_line);
       rd.push_back(ev);
       rd_ready.push_back(now + latency());
       rd_id.push_back(vif.arid);
@@ -294,6 +305,7 @@ class clm_tb_dram;
       line_t mask = clm_tb_strb_mask(w.strb);
       ev = sb.mem_write(port, aw.line, w.strb, w.data, aw.t_valid, aw.t_addr, aw.stale || !rst_n);
       mem[aw.line] = (contents(aw.line) & ~mask) | (w.data & mask);
+      if (dx_shift >= 0 && rst_n) count_dx(writes_by_dx, ev.dev_line);
       remember(ev);
       wr.push_back(ev);
       wr_ready.push_back(now + latency());

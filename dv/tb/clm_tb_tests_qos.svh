@@ -91,6 +91,24 @@ class clm_tb_qos_base extends clm_tb_ops_base;
     reads.push_back(env.host[h].read(i % 16, pool[i], lines - 1, 6, BURST_INCR));
   endfunction
 
+  // AR or AW handshakes at each memory port by owning host, from the DRAM models' extent counts
+  function void port_counts(bit write, ref longint counts[MAX_PORTS][MAX_HOSTS]);
+    for (int p = 0; p < MAX_PORTS; p++) for (int h = 0; h < MAX_HOSTS; h++) counts[p][h] = 0;
+    foreach (env.dram[p]) begin
+      foreach (env.targets[i]) begin
+        int dx = env.targets[i].dx;
+        if (write && env.dram[p].writes_by_dx.exists(dx))
+          counts[p][env.targets[i].host] += env.dram[p].writes_by_dx[dx];
+        if (!write && env.dram[p].reads_by_dx.exists(dx))
+          counts[p][env.targets[i].host] += env.dram[p].reads_by_dx[dx];
+      end
+    end
+  endfunction
+
+  function void count_extents();
+    foreach (env.dram[p]) env.dram[p].dx_shift = model.ext_log - 6;
+  endfunction
+
   // every read answered, with memory's R let through
   task automatic drain(int port);
     env.dram[port].hold_r = 0;
@@ -772,6 +790,108 @@ class clm_tb_test_qos_cap_zero extends clm_tb_qos_base;
   endtask
 endclass
 
+// shares of each memory port against the weights, with every host's lines spread over two ports
+class clm_tb_test_qos_weight_ports extends clm_tb_qos_base;
+  localparam int PORTS_USED = 2;
+  string misses[$];
+
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic shares(string what, int hosts[$], int weights[$], bit write, int span);
+    int sum = 0;
+    longint start[MAX_PORTS][MAX_HOSTS], stop[MAX_PORTS][MAX_HOSTS];
+    foreach (hosts[i]) begin
+      clm_tb_ops_load load = add_load(hosts[i]);
+      load.ids = 64;
+      load.write_pct = write ? 100 : 0;
+      for (int lx = 0; lx < 4; lx++) offsets_on(hosts[i], lx, -1, 1, load.pool);
+      if (weights[i] != 1) fm.set_qos(hosts[i], weights[i], 0, 64);
+      sum += weights[i];
+    end
+    start_loads();
+    env.cycles(2000);
+    port_counts(write, start);
+    env.cycles(span);
+    port_counts(write, stop);
+    stop_loads();
+
+    for (int p = 0; p < PORTS_USED; p++) begin
+      longint total = 0;
+      real rate;
+      foreach (hosts[i]) total += stop[p][hosts[i]] - start[p][hosts[i]];
+      foreach (hosts[i]) begin
+        longint lines = stop[p][hosts[i]] - start[p][hosts[i]];
+        real share = real'(weights[i]) / real'(sum);
+        real got = real'(lines) / real'(total);
+        real low = share * (1.0 - SHARE_TOLERANCE);
+        real high = share * (1.0 + SHARE_TOLERANCE);
+        string text = $sformatf(
+            "%s, port %0d, host %0d at weight %0d: %0d of %0d lines, share %0.4f, expected %0.4f to %0.4f",
+            what,
+            p,
+            hosts[i],
+            weights[i],
+            lines,
+            total,
+            got,
+            low,
+            high
+        );
+        $display("%s: %s", env.test_name, text);
+        if (got < low || got > high) misses.push_back(text);
+      end
+
+      // The testbench cannot see whether every host had lines queued at the port in every cycle,
+      // so the port's rate is printed and not checked.
+      rate = real'(total) / real'(span);
+      $display("%s: %s, port %0d admitted %0.4f lines a cycle", env.test_name, what, p, rate);
+    end
+    foreach (hosts[i]) if (weights[i] != 1) fm.set_qos(hosts[i], 1, 0, 64);
+    env.wait_idle();
+  endtask
+
+  task automatic body();
+    int four  [$] = '{0, 1, 2, 3};
+    int every [$];
+    int spread[$];
+    env.watchdog = 400000;
+    env.start();
+    fm.set_channel(1, 8, 0);
+    foreach (env.dram[p]) env.dram[p].configure(20, 20, 100);
+    for (int h = 0; h < env.num_hosts; h++) begin
+      window(h, 0, 'h100 + 'h10 * h, 1);
+      for (int lx = 0; lx < 4; lx++) env.map(h, lx, 4 * h + lx, 1);
+      every.push_back(h);
+      spread.push_back(1);
+    end
+    count_extents();
+
+    // host 0 at weight 2 against three hosts at 1, reads and then writes
+    shares("reads at 2:1:1:1", four, '{2, 1, 1, 1}, 0, 10000);
+    shares("writes at 2:1:1:1", four, '{2, 1, 1, 1}, 1, 10000);
+
+    // every host, three of them weighted in the large build and two in the small one
+    if (env.large_build) begin
+      spread[2]  = 2;
+      spread[7]  = 3;
+      spread[13] = 4;
+    end else begin
+      spread[1] = 2;
+      spread[3] = 2;
+    end
+    shares("reads of every host", every, spread, 0, 10000);
+
+    foreach (misses[i]) $display("%s: outside the band: %s", env.test_name, misses[i]);
+    check(misses.size() == 0, $sformatf(
+          "%0d shares outside their bands, the first: %s",
+          misses.size(),
+          (misses.size() > 0) ? misses[0] : ""
+          ));
+  endtask
+endclass
+
 function automatic clm_tb_test clm_tb_create_qos_test(string name, clm_tb_env env);
   case (name)
     "qos_quota": begin
@@ -800,6 +920,10 @@ function automatic clm_tb_test clm_tb_create_qos_test(string name, clm_tb_env en
     end
     "qos_zero_share": begin
       clm_tb_test_qos_zero_share t = new(env);
+      return t;
+    end
+    "qos_weight_ports": begin
+      clm_tb_test_qos_weight_ports t = new(env);
       return t;
     end
     default: return clm_tb_create_exec_test(name, env);
