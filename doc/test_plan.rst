@@ -340,6 +340,23 @@ examples of the interface specification and needs no design.
        of the reads or writes that reach each port over 10,000 cycles must lie
        within 5% of its weighted share. Every share and each port's lines a
        cycle are printed. It is listed as a known issue.
+   * - ``fairness_ports_64``, ``fairness_ports_256``
+     - The fairness target with every memory port in use at the reset channel
+       setting and memory at a fixed 40-cycle latency. Hosts 1 and up keep 64
+       single-line reads outstanding at random lines of their 16 extents.
+       Host 0 always has a read waiting at AR, in ``fairness_ports_64`` a
+       single line, and in ``fairness_ports_256`` a 256-byte read at a random
+       256-byte position of a 4 KiB page, a third aligned, a third 32 bytes in
+       with four full beats and a third 32 bytes in with eight 32-byte beats.
+       Four times its share is taken as ``4 * NUM_PORTS / NUM_HOSTS`` lines a
+       cycle (2 in both builds), which host 0 offers only in 256-byte reads,
+       because a host port takes one request a cycle. After 3,000 cycles,
+       every host's lines delivered over 100,000 cycles must lie within 5% of
+       the mean over the hosts. Lines delivered are those of the requests
+       answered through memory whose last beat reached the host in that time,
+       each request counting the lines it touches, as in ``fairness_64``.
+       Each port's share of host 0 is printed. ``fairness_ports_256`` is
+       listed as a known issue.
    * - ``host_down_comp_first``
      - HOST_DOWN of an idle host whose response is settled after its
        completion record has been read, and of a host with reads at memory
@@ -608,7 +625,10 @@ Where the interface specification leaves the outcome open, the model allows
 each outcome: a burst that is both illegal and outside a window may be answered
 SLVERR or DECERR, and SET_WINDOW or SET_QOS for a host with an operation
 pending may return BUSY. The fairness, bandwidth and release targets are
-measured by their own tests.
+measured by their own tests. ``fairness_64`` and ``fairness_256`` send every
+host's lines to memory port 0 and measure the fairness target on one port, and
+``fairness_ports_64`` and ``fairness_ports_256`` measure it with every port in
+use.
 
 The interface specification gives no tolerance for a weighted share other than
 the 5% of the fairness target, and none for the zero-fill share, so

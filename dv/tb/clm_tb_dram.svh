@@ -80,8 +80,9 @@ class clm_tb_dram;
   bit b_stray;
   longint strays_sent;
 
-  // per-line access order, most recent last
+  // per-line access order, most recent last, for the release checks
   clm_tb_mem_event history[addr_t][$];
+  int history_depth = 8;
 
   // every read while keep_reads is set
   clm_tb_mem_event reads_log[$];
@@ -174,8 +175,9 @@ class clm_tb_dram;
   endfunction
 
   function void remember(clm_tb_mem_event ev);
+    if (history_depth == 0) return;
     history[ev.local_line].push_back(ev);
-    if (history[ev.local_line].size() > 8) void'(history[ev.local_line].pop_front());
+    if (history[ev.local_line].size() > history_depth) void'(history[ev.local_line].pop_front());
   endfunction
 
   function void check_issue(int id, addr_t addr, int len, int size, int burst, string kind);

@@ -334,6 +334,15 @@ class clm_tb_scoreboard;
   int drop_lines_on[addr_t];
   clm_tb_mem_event host_claims[addr_t][$];
   clm_tb_mem_event host_writes[addr_t][$];
+
+  // Claimed reads kept per device line for the matching of reads dropped by HOST_DOWN. A long
+  // run without HOST_DOWN sets 0, because every kept read holds its request.
+  int claim_depth = 16;
+
+  // A request and its memory accesses refer to each other, so the simulator frees neither. A
+  // long run sets this to let a finished read drop its accesses, which no check reads later
+  // unless the test does.
+  bit unlink_reads;
   string drop_notes[addr_t][$];
   int version[addr_t];
   longint bver_time[addr_t][$];
@@ -761,6 +770,7 @@ class clm_tb_scoreboard;
     if (!req.write) settle_all_drops();
     if (outcome == OUT_DECODE || outcome == OUT_ISOLATION) errors_seen++;
     if (outcome == OUT_ISOLATION) tally(req.write ? "write.isolation" : "read.isolation");
+    if (unlink_reads && !req.write) req.mem_events.delete();
   endfunction
 
   // claims one memory read per line through version v, or returns 0
@@ -884,9 +894,11 @@ class clm_tb_scoreboard;
             void'(rd_order_ver[order_key].pop_front());
           end
           claim(claims[c], req);
-          host_claims[claims[c].dev_line].push_back(claims[c]);
-          if (host_claims[claims[c].dev_line].size() > 16)
-            void'(host_claims[claims[c].dev_line].pop_front());
+          if (claim_depth > 0) begin
+            host_claims[claims[c].dev_line].push_back(claims[c]);
+            if (host_claims[claims[c].dev_line].size() > claim_depth)
+              void'(host_claims[claims[c].dev_line].pop_front());
+          end
           if (claims[c].poison) tally("read.poison");
           if (claims[c].err) tally("read.memory_error");
           if (claims[c].poison || claims[c].err) poison_seen++;

@@ -22,12 +22,12 @@ class clm_tb_ops_load;
     rng = new(env.seed * 64'h5D + 64'(h) * 64'h3A7 + 64'h11);
   endfunction
 
-  function bit room();
+  virtual function bit room();
     int held = env.sb.outstanding[h] + env.host[h].queued();
     return (held + 1) * lines <= max_lines;
   endfunction
 
-  function void issue();
+  virtual function void issue();
     addr_t addr = pool[rng.below(pool.size())];
     int id = rng.below(ids);
     if (rng.chance(write_pct)) void'(env.host[h].write(id, addr, lines - 1, 6, BURST_INCR));

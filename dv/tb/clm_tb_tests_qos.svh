@@ -892,6 +892,146 @@ class clm_tb_test_qos_weight_ports extends clm_tb_qos_base;
   endtask
 endclass
 
+// a host that always has a read waiting at AR, in single lines or in 256-byte reads
+class clm_tb_heavy_load extends clm_tb_ops_load;
+  bit bursts;
+  int max_reqs;
+  addr_t pages[$];
+
+  function new(clm_tb_env env, int h, bit bursts);
+    super.new(env, h);
+    this.bursts = bursts;
+
+    // 64 tags and two input registers, and one more request at AR
+    max_reqs = bursts ? 24 : 67;
+  endfunction
+
+  virtual function bit room();
+    return env.sb.outstanding[h] + env.host[h].queued() < max_reqs;
+  endfunction
+
+  // A 256-byte read at a random 256-byte position of a 4 KiB page is aligned in four full
+  // lines, 32 bytes in with four full beats, or 32 bytes in with eight 32-byte beats over five
+  // lines. The last form stops one position short of the page end, because from there it would
+  // cross into the next page.
+  virtual function void issue();
+    int id = rng.below(ids);
+    int form;
+    addr_t slot;
+    addr_t addr;
+    if (!bursts) begin
+      void'(env.host[h].read(id, pool[rng.below(pool.size())], 0, 6, BURST_INCR));
+      return;
+    end
+    form = rng.below(3);
+    slot = addr_t'(rng.below((form == 2) ? 15 : 16));
+    addr = pages[rng.below(pages.size())] + slot * 256 + ((form > 0) ? 32 : 0);
+    if (form == 2) void'(env.host[h].read(id, addr, 7, 5, BURST_INCR));
+    else void'(env.host[h].read(id, addr, 3, 6, BURST_INCR));
+  endfunction
+endclass
+
+// fairness target with every memory port in use, at the reset channel setting
+// four times its share: host 0 offers 4 * NUM_PORTS / NUM_HOSTS lines a cycle, 2 in both builds
+// A host port takes one request a cycle, so host 0 offers that only in 256-byte reads. In 64-byte
+// reads it offers all its port takes, with a read always waiting at AR as in 256-byte reads.
+class clm_tb_test_fairness_ports extends clm_tb_qos_base;
+  bit bursts;
+
+  function new(clm_tb_env env, bit bursts);
+    super.new(env);
+    this.bursts = bursts;
+  endfunction
+
+  task automatic body();
+    int n = env.num_hosts;
+    int span = 100000;
+    longint start[MAX_HOSTS], stop[MAX_HOSTS];
+    longint at_start[MAX_PORTS][MAX_HOSTS], at_stop[MAX_PORTS][MAX_HOSTS];
+    longint stall_start;
+    longint total = 0;
+    real share, worst = 0.0;
+    string form = bursts ? "256-byte reads" : "64-byte reads";
+    env.watchdog = 400000;
+    env.start();
+
+    // Only the HOST_DOWN and release checks read the accesses kept per line or those of a
+    // finished read, and neither runs here. Nothing is kept, because over 100,000 cycles of the
+    // large build the kept requests take several GB.
+    sb.claim_depth  = 0;
+    sb.unlink_reads = 1;
+    foreach (env.dram[p]) env.dram[p].history_depth = 0;
+    foreach (env.dram[p]) env.dram[p].configure(40, 40, 100);
+    for (int h = 0; h < n; h++) begin
+      window(h, 0, 'h100 + 'h10 * h, 1);
+      for (int lx = 0; lx < 16; lx++) env.map(h, lx, 16 * h + lx, 1);
+    end
+    count_extents();
+
+    // hosts 1 and up keep 64 single-line reads outstanding
+    for (int h = 0; h < n; h++) begin
+      clm_tb_ops_load load;
+      if (h == 0) begin
+        clm_tb_heavy_load heavy = new(env, h, bursts);
+        for (int lx = 0; lx < 16; lx++) begin
+          for (addr_t page = 0; page < (addr_t'(1) << model.ext_log); page += 4096)
+          heavy.pages.push_back(env.addr_of(h, lx, page));
+        end
+        load = heavy;
+        loads.push_back(load);
+      end else begin
+        load = add_load(h);
+      end
+      for (int lx = 0; lx < 16; lx++) offsets_on(h, lx, -1, 1, load.pool);
+      load.ids = 64;
+    end
+    start_loads();
+    env.cycles(3000);
+    snapshot(start);
+    port_counts(0, at_start);
+    stall_start = env.host[0].ar_stall_cycles;
+    env.cycles(span);
+    snapshot(stop);
+    port_counts(0, at_stop);
+
+    // Delivered bandwidth is the lines of the requests answered through memory whose last
+    // response reached the host in the window, each request counting the lines it touches.
+    for (int h = 0; h < n; h++) total += stop[h] - start[h];
+    share = real'(total) / real'(n);
+    for (int h = 0; h < n; h++) begin
+      real deviation = (real'(stop[h] - start[h]) - share) / share;
+      $display("%s: host %0d delivered %0d lines, %0.4f a cycle, %0.2f%% off its share",
+               env.test_name, h, stop[h] - start[h], real'(stop[h] - start[h]) / real'(span),
+               100.0 * deviation);
+      if (deviation < 0) deviation = -deviation;
+      if (deviation > worst) worst = deviation;
+    end
+    foreach (env.dram[p]) begin
+      longint lines = 0;
+      real low = 1.0, high = 0.0;
+      for (int h = 0; h < n; h++) lines += at_stop[p][h] - at_start[p][h];
+      for (int h = 1; h < n; h++) begin
+        real got = real'(at_stop[p][h] - at_start[p][h]) / real'(lines);
+        if (got < low) low = got;
+        if (got > high) high = got;
+      end
+      $display(
+          "%s: port %0d admitted %0d reads, %0.4f a cycle, host 0 took %0.4f, hosts 1 to %0d %0.4f to %0.4f, equal share %0.4f",
+          env.test_name, p, lines, real'(lines) / real'(span),
+          real'(at_stop[p][0] - at_start[p][0]) / real'(lines), n - 1, low, high, 1.0 / real'(n));
+    end
+    $display(
+        "%s: host 0 in %s saw AR valid with ARREADY low in %0.2f%% of the cycles, %0d lines delivered in %0d cycles, share %0.1f lines, worst deviation %0.2f%%, target 5%%",
+        env.test_name, form, 100.0 * real'(env.host[0].ar_stall_cycles - stall_start) / real'(span),
+        total, span, share, 100.0 * worst);
+    stop_loads();
+    check(
+        worst <= SHARE_TOLERANCE, $sformatf(
+        "with host 0 in %s a host is %0.2f%% from its share, the target is 5%%", form, 100.0 * worst
+        ));
+  endtask
+endclass
+
 function automatic clm_tb_test clm_tb_create_qos_test(string name, clm_tb_env env);
   case (name)
     "qos_quota": begin
@@ -924,6 +1064,14 @@ function automatic clm_tb_test clm_tb_create_qos_test(string name, clm_tb_env en
     end
     "qos_weight_ports": begin
       clm_tb_test_qos_weight_ports t = new(env);
+      return t;
+    end
+    "fairness_ports_64": begin
+      clm_tb_test_fairness_ports t = new(env, 0);
+      return t;
+    end
+    "fairness_ports_256": begin
+      clm_tb_test_fairness_ports t = new(env, 1);
       return t;
     end
     default: return clm_tb_create_exec_test(name, env);
