@@ -118,8 +118,10 @@ seed 1, both builds, on the 8-core build machine.
 |---|---|---|---|---|
 | Memory-port data cycles, random 64-byte reads, fixed 40-cycle latency | at least 90% on every port | 94.50% (lowest port) | 98.51% (lowest port) | `mem_util` |
 | Memory-port admission, random 64-byte reads and writes, half each | at least 90% on every port | 98.52% (lowest port) | 99.78% (lowest port) | `mem_util_mixed` |
-| Fairness, one host at four times its share, 64-byte reads, 100,000 cycles | every host within 5% | 0.01% | 0.00% | `fairness_64` |
-| Fairness, the heavy host in 256-byte bursts | every host within 5% | 0.03% | 0.01% | `fairness_256` |
+| Fairness, one host at four times its share in 64-byte reads, every memory port in use, 100,000 cycles | every host within 5% | 1.08% | 0.44% | `fairness_ports_64` |
+| Fairness, the heavy host in 256-byte reads, every memory port in use | every host within 5% | 25.42% short (missed) | 5.09% short on seed 3 (missed), 4.64% on seed 1 | `fairness_ports_256` |
+| Fairness as above with every host's traffic on memory port 0 (not the target's setting) | none stated | 0.01% and 0.03% | 0.00% and 0.01% | `fairness_64`, `fairness_256` |
+| Weighted shares, hosts 0 to 3 at 2:1:1:1 on two memory ports | each within 5% of its weighted share | 25.2% for host 0 (missed) | 25.2% for host 0 (missed) | `qos_weight_ports` |
 | Unloaded read, host port to memory port | at most 8 cycles | 8 | 8 | `latency` |
 | Unloaded read, memory port to host port | at most 4 cycles | 4 | 4 | `latency` |
 | Unloaded write, host AW to memory AW, and memory to B | none stated | 10 and 3 | 10 and 3 | `latency` |
@@ -211,6 +213,8 @@ were stopped there for the build machine's memory, as
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy` (1,303 partitions proved in 129 s at commit 6d855ad, `clm_mgmt_apb` unchanged since), which only `make eqy` runs, outside CI, so a change that breaks it fails no CI target. |
 | Feedthrough paths not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but eleven feedthrough outputs of QoS, the return crossbar, the pull network and four other units enter logic in their receiving unit before a register, as [Colima-PMC layout](doc/layout.rst) lists. Those paths are covered neither by the unit layouts nor by a top-level run. The return grant alone needs 3,573 ps by the budget's split (`make synth-unit UNIT=clm_mem_port_ret`). |
+| QoS weights with more than one memory port | With two or more memory ports in use, a host's share of each port follows the return crossbar's plain round-robin, not its weight: at 2:1:1:1 host 0 takes 25.2% of each port's reads against 40% (`qos_weight_ports`, both builds). A read holds its tracker entry and reorder line until it is returned, so the unweighted return order sets the shares. |
+| Fairness target with every memory port in use | A host in 256-byte reads at four times its share falls 25.4% short of it in the large build and up to 5.09% short in the small build (`fairness_ports_256`), because its 64 reorder lines carry only about 0.36 lines a cycle at the round trip it sees under that load. With 64-byte reads the target holds (`fairness_ports_64`). |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
 | Scoreboard limits after HOST_DOWN | The testbench knows the cycle of the stop exactly only when every response ahead of the HOST_DOWN has been read and every operation that may finish ahead of it has had its completion record read. Otherwise it bounds the stop, and between the bounds it passes an R, B or ready that follows the usual rules. The admission of a stopped host's last line by cycle S + 3 is not seen at the ports, and is used only to order the memory reads of dropped reads. `host_down_tail` fails when that tail is shortened to 0 or 2 cycles as a deliberate test bug in a copy. A memory read taken by an answered read is handed back to a dropped line one step only, so `host_down_tail_prompt`, which reads the completion record at once, fails on the scoreboard in both builds and is listed as known. Each piece of a dropped read must take a memory read on every line or none, but the pieces of a dropped write are not checked to reach memory whole. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
