@@ -1198,10 +1198,9 @@ Targets
        fixed 40-cycle latency with no backpressure, both builds
      - at least 90% of cycles on every memory port
    * - Fairness, one host offering four times its share against 15 at equal
-       weight that each keep more than their share queued, every memory port in
-       use, delivered bandwidth counted
-       in lines moved at the memory ports (the lines the deficit counters
-       charge), over 100,000 cycles
+       weight that each keep more than their share queued, every memory port
+       in use, delivered bandwidth counted in lines moved at the memory ports
+       (the lines the deficit counters charge), over 100,000 cycles
      - every host within 5% of its weighted share
    * - Unloaded read latency
      - at most 8 cycles from host port to memory port and at most 4 cycles back

@@ -112,7 +112,11 @@ Yosys with `yosys-abc`, and `make eqy` needs eqy.
 ## Results
 
 The figures below come from one `.ci/run` on a clean clone of commit 7352592,
-seed 1, both builds, on the 8-core build machine.
+seed 1, both builds, on the 8-core build machine, except the rows of
+`fairness_ports_64`, `fairness_ports_256` and `qos_weight_ports`, which come
+from `scripts/run_tests.sh` on those tests alone at the RTL of commit c71b0de
+(unchanged since except for the reset readies), seed 1 unless the row says
+otherwise.
 
 | Target | Requirement | Large build | Small build | Test |
 |---|---|---|---|---|
