@@ -12,15 +12,21 @@ memory_map
 
 # the read data of an undefined address is zero only inside the decode, so the decode stays in
 # the partition of PRDATA
+# the access terms stay unmatched too, because a cut there lets them differ from PREADY, which
+# comes from the same register
 [match clm_mgmt_apb_view]
 gold-nomatch u_apb.o_prdata
 gold-nomatch slave_prdata
 gold-nomatch u_apb.known
 gold-nomatch u_apb.read_data
+gold-nomatch u_apb.access
+gold-nomatch u_apb.read_access
 gate-nomatch u_apb.o_prdata
 gate-nomatch slave_prdata
 gate-nomatch u_apb.known
 gate-nomatch u_apb.read_data
+gate-nomatch u_apb.access
+gate-nomatch u_apb.read_access
 
 [strategy sat]
 use sat
