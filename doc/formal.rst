@@ -703,13 +703,29 @@ three hours by default) or an error fails the target. Two jobs run by default
 
 Row m15 changes the PRDATA select of ``clm_mgmt_apb`` from
 ``read_access && known`` to ``read_access || known``, so the value of a known
-register is driven onto PRDATA outside the access phase of a read. The proof
-wraps the block in ``clm_mgmt_apb_view``, which passes PRDATA only while PSEL
-and PENABLE are asserted and PWRITE is not, as a master samples it, and
-compares every other output unchanged. PRDATA and the read decode (``known``
-and ``read_data``) are left unmatched, so that they are proved in one
-partition. Every partition is proved by the ``sat`` strategy, a temporal
-induction of at most 5 steps.
+register is driven onto PRDATA outside a completed read. This includes the
+access phase of a read while PREADY is low, which is the case from the cycle
+after the first clock edge that samples ``i_rst_n`` low through the first
+cycle after reset, because PREADY is the register ``ready_r``. The proof wraps
+the block in ``clm_mgmt_apb_view``, which passes PRDATA only while PSEL,
+PENABLE and PREADY are high and PWRITE is low, as a master samples it, and
+compares every other output unchanged.
+
+The following nets are left unmatched, so that each is computed inside the
+PRDATA partition rather than entering it as a free input:
+
+* the read decode (``known`` and ``read_data``), because the read data of an
+  undefined address is zero only inside the decode.
+* the access terms (``access`` and ``read_access``), because both are derived
+  from ``ready_r``. As free inputs they can disagree with PREADY, and the
+  proof then fails on a read with PREADY high and ``read_access`` low, which
+  the block cannot produce.
+
+Every partition is proved by the ``sat`` strategy, a temporal induction of at
+most 5 steps. Each partition is proved with its matched inputs shared by the
+two designs, so together the partitions show that the outputs agree from any
+state in which the matched registers agree, which includes the state after
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -720,17 +736,21 @@ induction of at most 5 steps.
      - Wall
      - CPU
    * - ``m15_mgmt_apb``
-     - 1,303
+     - 1,302
      - every partition proved
-     - 129 s
-     - 148 s
+     - 187 s
+     - 177 s
 
 The figures were measured by ``make eqy`` with two jobs, on a machine shared
-with layout jobs. eqy writes four files per partition, so its partitions
-folder holds 5,212 files. The proof was also shown to fail. With the mask
-removed from the view in a copy of the tree, ``formal/eqy/run.sh`` fails and
-names partition ``o_prdata`` as not equivalent, while the other 1,302
-partitions are proved. That run was made by hand, and no target repeats it.
+with other jobs. eqy writes four files per partition, so its partitions folder
+holds 5,208 files. The proof was also shown to fail in two copies of the tree,
+each run through ``formal/eqy/run.sh`` by hand. With the PREADY term removed
+from the view, partition ``o_prdata`` is not equivalent and the other 1,301
+partitions are proved. Its counterexample reads the STATUS register with PREADY
+low, where the test bug drives the register's value and the RTL drives zero.
+With the mask removed from the view altogether, partition ``o_prdata`` fails
+on a write to the BUILD register, where the test bug drives the register's
+value. No target repeats these runs.
 
 Limits
 ------

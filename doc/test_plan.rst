@@ -572,8 +572,8 @@ target unless it is waived.
 A waiver is listed in ``dv/tests/cases/mutants_waived.txt`` with its reason,
 and at most two rows may be waived. A fault is waived only when the block's
 neighbors cannot observe it. Row m15 lets the management block drive a
-register's value on PRDATA outside the access phase of a read, where an APB
-master does not sample it. Its waiver rests on an eqy proof that the block
+register's value on PRDATA outside a completed read (the access phase of a
+read with PREADY high), where an APB master does not sample it. Its waiver rests on an eqy proof that the block
 with the fault is equivalent to the unchanged block as a master samples it.
 ``make eqy`` runs that proof outside CI and fails unless every partition is
 proved (see Colima-PMC formal verification, Equivalence proofs of waived test
