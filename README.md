@@ -215,7 +215,7 @@ were stopped there for the build machine's memory, as
 | Thin margins in the release tests | The large build's `release_load` keeps 81.6% and the small build's `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
-| Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy`, which only `make eqy` runs, outside CI. Since PREADY became a register (commit cab32b7) the proof leaves the PRDATA partition unproved (1,303 of 1,304 partitions): its counterexample takes PREADY high while the mailbox's own access term, from the same register, is low, so the partition appears to cut that register into two inputs. Until the proof passes again the waiver is unproved. |
+| Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy`, which only `make eqy` runs, outside CI. At commit 14e69bc it proved 1,302 of 1,302 partitions in 187 s. |
 | Feedthrough paths not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but eleven feedthrough outputs of QoS, the return crossbar, the pull network and four other units enter logic in their receiving unit before a register, as [Colima-PMC layout](doc/layout.rst) lists. Those paths are covered neither by the unit layouts nor by a top-level run. The return grant alone needs 3,573 ps by the budget's split (`make synth-unit UNIT=clm_mem_port_ret`). |
 | QoS weights with more than one memory port | With two or more memory ports in use, a host's share of each port follows the return crossbar's plain round-robin, not its weight: at 2:1:1:1 host 0 takes 25.2% of each port's reads against 40% (`qos_weight_ports`, both builds). A read holds its tracker entry and reorder line until it is returned, so the unweighted return order sets the shares. |
 | Fairness target with every memory port in use | A host in 256-byte reads at four times its share falls 25.4% short of it in the large build and up to 5.09% short in the small build (`fairness_ports_256`), because its 64 reorder lines carry only about 0.36 lines a cycle at the round trip it sees under that load. With 64-byte reads the target holds (`fairness_ports_64`). |
