@@ -144,12 +144,9 @@ module clm_maint_fill_props
   assign dut_state         = u_props.dut_state;
   assign walker_issue_left = u_props.walker_issue_left;
   assign walker_done_left  = u_props.walker_done_left;
+  assign walker_line       = zero_line;
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign walker_line[p] = u_props.u_dut.g_walker[p].u_walker.line_r;
-  end
-
-  assign watch_issued = extent_lines - MODEL_W'(walker_issue_left[i_watch_port]);
+  assign watch_issued      = extent_lines - MODEL_W'(walker_issue_left[i_watch_port]);
 
   always_comb begin
     lemma_fill = !marked || (MODEL_W'(marked_op.dx) << extent_line_log) < device_lines;

@@ -195,11 +195,13 @@ module clm_maint_props
   assign dut_slot_valid = u_dut.slot_valid_r;
   assign dut_slot_op    = u_dut.slot_op_r;
 
+  // a walker takes a grant into its count one cycle late
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign walker_issue_left[p] = u_dut.g_walker[p].u_walker.issue_left_r;
-    assign walker_done_left[p]  = u_dut.g_walker[p].u_walker.done_left_r;
-    assign walker_valid[p]      = u_dut.g_walker[p].u_walker.valid_r;
-    assign walker_finished[p]   = u_dut.g_walker[p].u_walker.finished_r;
+    assign walker_issue_left[p] = u_dut.g_walker[p].u_walker.issue_left_r -
+        COUNT_W'(u_dut.g_walker[p].u_walker.grant_r);
+    assign walker_done_left[p] = u_dut.g_walker[p].u_walker.done_left_r;
+    assign walker_valid[p] = zero_valid[p];
+    assign walker_finished[p] = u_dut.g_walker[p].u_walker.finished_r;
   end
 
   always_comb begin

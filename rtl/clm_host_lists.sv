@@ -49,6 +49,7 @@ module clm_host_lists
   localparam int NODE_W = REQ_W + 1;
   localparam int NODES = 2 * REQS;
   localparam int FRONT = 3;
+  localparam int FRONT_SLOTS = FRONT + 1;
   localparam int FRONT_CNT_W = 2;
   localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
@@ -147,22 +148,67 @@ module clm_host_lists
     end
   end
 
-  // per-port state
-  logic   [ NUM_PORTS-1:0][   FRONT-1:0] front_valid_r;
-  piece_t [ NUM_PORTS-1:0][   FRONT-1:0] front_r;
-  logic   [ NUM_PORTS-1:0][ LINES_W-1:0] admitted_r;
-  logic   [ NUM_PORTS-1:0]               rest_valid_r;
-  logic   [ NUM_PORTS-1:0][  NODE_W-1:0] rest_first_r;
-  logic   [ NUM_PORTS-1:0][  NODE_W-1:0] rest_last_r;
-  logic   [ NUM_PORTS-1:0][QLINES_W-1:0] queued_r;
-  logic   [     NODES-1:0][  NODE_W-1:0] next_r;
+  // per-port state, before the admission of the cycle before
+  logic   [NUM_PORTS-1:0][FRONT_SLOTS-1:0] front_valid_r;
+  piece_t [NUM_PORTS-1:0][FRONT_SLOTS-1:0] front_r;
+  logic   [NUM_PORTS-1:0][     NODE_W-1:0] spare_node_r;
+  logic   [NUM_PORTS-1:0][    LINES_W-1:0] admitted_r;
+  logic   [NUM_PORTS-1:0]                  rest_valid_r;
+  logic   [NUM_PORTS-1:0][     NODE_W-1:0] rest_first_r;
+  logic   [NUM_PORTS-1:0][     NODE_W-1:0] rest_last_r;
+  logic   [NUM_PORTS-1:0][   QLINES_W-1:0] queued_r;
+  logic   [NUM_PORTS-1:0][   QLINES_W-1:0] queued_less_r;
+  logic   [    NODES-1:0][     NODE_W-1:0] next_r;
+
+  // admission, registered as it arrives
+  logic   [NUM_PORTS-1:0]                  adm_valid_r;
+  logic   [NUM_PORTS-1:0]                  adm_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_valid_r <= '0;
+      adm_last_r  <= '0;
+    end else begin
+      adm_valid_r <= i_adm_valid;
+      adm_last_r  <= i_adm_last;
+    end
+  end
+
+  // state of this cycle
+  // The registers take an admission one cycle late, so the head, the admitted count and the
+  // queued lines are read through the registered admission. A piece placed in the spare slot
+  // found the front full. It belongs behind the front if the head left in the cycle it came, and
+  // at the start of the list otherwise.
+  logic   [NUM_PORTS-1:0][   FRONT-1:0] front_valid;
+  piece_t [NUM_PORTS-1:0][   FRONT-1:0] front;
+  logic   [NUM_PORTS-1:0][ LINES_W-1:0] admitted;
+  logic   [NUM_PORTS-1:0]               spare_listed;
+  logic   [NUM_PORTS-1:0]               rest_valid;
+  logic   [NUM_PORTS-1:0][  NODE_W-1:0] rest_first;
+  logic   [NUM_PORTS-1:0][  NODE_W-1:0] rest_last;
+  logic   [NUM_PORTS-1:0][QLINES_W-1:0] queued;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < FRONT; i++) begin
+        front_valid[p][i] = adm_last_r[p] ? front_valid_r[p][i+1] : front_valid_r[p][i];
+        front[p][i]       = adm_last_r[p] ? front_r[p][i+1] : front_r[p][i];
+      end
+      admitted[p]     = adm_last_r[p] ? '0 : admitted_r[p] + LINES_W'(adm_valid_r[p]);
+      queued[p]       = adm_valid_r[p] ? queued_less_r[p] : queued_r[p];
+      spare_listed[p] = front_valid_r[p][FRONT] && !adm_last_r[p];
+      rest_valid[p]   = rest_valid_r[p] || spare_listed[p];
+      rest_first[p]   = spare_listed[p] ? spare_node_r[p] : rest_first_r[p];
+      rest_last[p]    = rest_valid_r[p] ? rest_last_r[p] : spare_node_r[p];
+    end
+  end
 
   // refill read in flight, one per cycle for all ports
-  logic                                  fetch_valid_r;
-  logic   [PORT_IDX_W-1:0]               fetch_port_r;
-  logic   [    NODE_W-1:0]               fetch_node_r;
-  entry_t                                fetch_entry;
-  piece_t                                fetch_piece;
+  logic                    fetch_valid_r;
+  logic   [PORT_IDX_W-1:0] fetch_port_r;
+  logic   [    NODE_W-1:0] fetch_node_r;
+  entry_t                  fetch_entry;
+  piece_t                  fetch_piece;
 
   assign fetch_piece = piece_of(
       fetch_entry, fetch_node_r[NODE_W-1], fetch_node_r[TAG_W:1], fetch_node_r[0]
@@ -178,8 +224,8 @@ module clm_host_lists
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      refill_request[p] = rest_valid_r[p] && !i_stop &&
-          ((32'(front_valid_r[p][0]) + 32'(front_valid_r[p][1]) + 32'(front_valid_r[p][2]) +
+      refill_request[p] = rest_valid[p] && !i_stop &&
+          ((32'(front_valid[p][0]) + 32'(front_valid[p][1]) + 32'(front_valid[p][2]) +
             32'(fetch_valid_r && (fetch_port_r == PORT_IDX_W'(p)))) < FRONT);
     end
   end
@@ -196,7 +242,7 @@ module clm_host_lists
       .o_valid    (refill)
   );
 
-  assign refill_node = rest_first_r[refill_port];
+  assign refill_node = rest_first[refill_port];
   assign refill_next = next_r[refill_node];
 
   clm_ram_1r1w #(
@@ -228,14 +274,17 @@ module clm_host_lists
   end
 
   // next state of each port
-  logic   [NUM_PORTS-1:0][      FRONT-1:0] front_valid_nxt;
-  piece_t [NUM_PORTS-1:0][      FRONT-1:0] front_nxt;
+  logic   [NUM_PORTS-1:0][FRONT_SLOTS-1:0] front_valid_nxt;
+  piece_t [NUM_PORTS-1:0][FRONT_SLOTS-1:0] front_nxt;
+  logic   [NUM_PORTS-1:0][     NODE_W-1:0] spare_node_nxt;
   logic   [NUM_PORTS-1:0][    LINES_W-1:0] admitted_nxt;
   logic   [NUM_PORTS-1:0]                  rest_valid_nxt;
   logic   [NUM_PORTS-1:0][     NODE_W-1:0] rest_first_nxt;
   logic   [NUM_PORTS-1:0][     NODE_W-1:0] rest_last_nxt;
   logic   [NUM_PORTS-1:0][   QLINES_W-1:0] queued_nxt;
+  logic   [NUM_PORTS-1:0][   QLINES_W-1:0] queued_less_nxt;
   logic   [NUM_PORTS-1:0]                  bypass;
+  logic   [NUM_PORTS-1:0]                  spare;
   logic   [NUM_PORTS-1:0][FRONT_CNT_W-1:0] front_count;
   logic   [NUM_PORTS-1:0]                  link_write0;
   logic   [NUM_PORTS-1:0][     NODE_W-1:0] link_addr0;
@@ -256,25 +305,18 @@ module clm_host_lists
       logic [     NODE_W-1:0] late_node;
       logic [FRONT_CNT_W-1:0] count;
 
-      keep               = 1'b0;
-      arrive             = fetch_valid_r && (fetch_port_r == PORT_IDX_W'(p)) && !i_stop;
-      new_node           = node_of(i_new_write, i_new_tag, new_index[p]);
-      late_node          = node_of(1'b1, i_done_tag, late_index[p]);
-      taking             = refill_grant[p];
-      rest_left          = rest_valid_r[p] && !(taking && (rest_first_r[p] == rest_last_r[p]));
+      keep = 1'b0;
+      arrive = fetch_valid_r && (fetch_port_r == PORT_IDX_W'(p)) && !i_stop;
+      new_node = node_of(i_new_write, i_new_tag, new_index[p]);
+      late_node = node_of(1'b1, i_done_tag, late_index[p]);
+      taking = refill_grant[p];
+      rest_left = rest_valid[p] && !(taking && (rest_first[p] == rest_last[p]));
 
-      // front registers after the head leaves
-      front_nxt[p]       = front_r[p];
-      front_valid_nxt[p] = front_valid_r[p];
-      if (i_adm_last[p]) begin
-        for (int i = 0; i < FRONT - 1; i++) begin
-          front_nxt[p][i]       = front_r[p][i+1];
-          front_valid_nxt[p][i] = front_valid_r[p][i+1];
-        end
-        front_valid_nxt[p][FRONT-1] = 1'b0;
-      end
-      count = FRONT_CNT_W'(front_valid_nxt[p][0]) + FRONT_CNT_W'(front_valid_nxt[p][1]) +
-          FRONT_CNT_W'(front_valid_nxt[p][2]);
+      // front registers
+      front_nxt[p] = {front_r[p][FRONT], front[p]};
+      front_valid_nxt[p] = {1'b0, front_valid[p]};
+      count = FRONT_CNT_W'(front_valid[p][0]) + FRONT_CNT_W'(front_valid[p][1]) +
+          FRONT_CNT_W'(front_valid[p][2]);
       front_count[p] = count;
 
       // the refilled piece, then a new one while nothing waits in the list
@@ -283,17 +325,19 @@ module clm_host_lists
         front_valid_nxt[p][count] = 1'b1;
         count                     = count + 1'b1;
       end
-      bypass[p] = new_to[p] && !rest_valid_r[p] && (32'(count) < FRONT);
+      bypass[p] = new_to[p] && !rest_valid[p];
+      spare[p]  = bypass[p] && (32'(count) == FRONT);
       if (bypass[p]) begin
         front_nxt[p][count]       = new_piece[p];
         front_valid_nxt[p][count] = 1'b1;
       end
+      spare_node_nxt[p] = spare[p] ? new_node : spare_node_r[p];
 
       // list behind the front registers
       append_new        = new_to[p] && !bypass[p];
       append_late       = late_to[p];
-      rest_first_nxt[p] = taking ? refill_next : rest_first_r[p];
-      rest_last_nxt[p]  = rest_last_r[p];
+      rest_first_nxt[p] = taking ? refill_next : rest_first[p];
+      rest_last_nxt[p]  = rest_last[p];
       rest_valid_nxt[p] = rest_left || append_new || append_late;
       if (!rest_left) rest_first_nxt[p] = append_new ? new_node : late_node;
       if (append_late) begin
@@ -301,34 +345,32 @@ module clm_host_lists
       end else if (append_new) begin
         rest_last_nxt[p] = new_node;
       end
-      link_write0[p]  = rest_left && (append_new || append_late);
-      link_addr0[p]   = rest_last_r[p];
-      link_data0[p]   = append_new ? new_node : late_node;
-      link_write1[p]  = append_new && append_late;
-      link_addr1[p]   = new_node;
-      link_data1[p]   = late_node;
+      link_write0[p] = rest_left && (append_new || append_late);
+      link_addr0[p] = rest_last[p];
+      link_data0[p] = append_new ? new_node : late_node;
+      link_write1[p] = (append_new || spare[p]) && append_late;
+      link_addr1[p] = new_node;
+      link_data1[p] = late_node;
 
       // admission count of the head
-      admitted_nxt[p] = admitted_r[p];
-      if (i_adm_last[p]) begin
-        admitted_nxt[p] = '0;
-      end else if (i_adm_valid[p]) begin
-        admitted_nxt[p] = admitted_r[p] + 1'b1;
-      end
+      admitted_nxt[p] = admitted[p];
 
-      queued_nxt[p] = queued_r[p] - QLINES_W'(i_adm_valid[p]) +
+      queued_nxt[p] = queued[p] +
           (new_to[p] ? QLINES_W'(new_piece[p].lines) : '0) +
           (late_to[p] ? QLINES_W'(late_lines[p]) : '0);
 
       // a stop drops everything but a head in admission
+      // A kept head has admitted lines, so no last line moved it and it is still in front_r[p][0].
       if (i_stop) begin
-        keep = front_valid_r[p][0] && (admitted_r[p] != '0) && !i_adm_last[p];
+        keep = front_valid[p][0] && (admitted[p] != '0);
         front_valid_nxt[p] = '0;
         front_valid_nxt[p][0] = keep;
-        front_nxt[p][0] = front_r[p][0];
+        front_nxt[p][0] = front[p][0];
         rest_valid_nxt[p] = 1'b0;
         queued_nxt[p] = keep ? (QLINES_W'(front_r[p][0].lines) - QLINES_W'(admitted_nxt[p])) : '0;
       end
+
+      queued_less_nxt[p] = queued_nxt[p] - 1'b1;
     end
   end
 
@@ -340,6 +382,7 @@ module clm_host_lists
       rest_first_r  <= '0;
       rest_last_r   <= '0;
       queued_r      <= '0;
+      queued_less_r <= '1;
     end else begin
       front_valid_r <= front_valid_nxt;
       admitted_r    <= admitted_nxt;
@@ -347,12 +390,14 @@ module clm_host_lists
       rest_first_r  <= rest_first_nxt;
       rest_last_r   <= rest_last_nxt;
       queued_r      <= queued_nxt;
+      queued_less_r <= queued_less_nxt;
     end
   end
 
   // pieces and links hold no control state
   always_ff @(posedge i_clk) begin
-    front_r <= front_nxt;
+    front_r      <= front_nxt;
+    spare_node_r <= spare_node_nxt;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (link_write0[p]) next_r[link_addr0[p]] <= link_data0[p];
       if (link_write1[p]) next_r[link_addr1[p]] <= link_data1[p];
@@ -363,15 +408,15 @@ module clm_host_lists
   always_comb begin
     o_partial_busy = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_head_valid[p] = front_valid_r[p][0];
-      o_head[p]       = front_r[p][0];
-      if (front_valid_r[p][0] && (admitted_r[p] != '0)) begin
+      o_head_valid[p] = front_valid[p][0];
+      o_head[p]       = front[p][0];
+      if (front_valid_r[p][0] && !adm_last_r[p] && (adm_valid_r[p] || (admitted_r[p] != '0))) begin
         o_partial_busy[front_r[p][0].epoch] = 1'b1;
       end
     end
   end
 
-  assign o_queued_lines = queued_r;
+  assign o_queued_lines = queued;
 
 `ifndef SYNTHESIS
   a_split_ports :
@@ -403,16 +448,22 @@ module clm_host_lists
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
     a_adm_head :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid[p] |-> front_valid_r[p][0])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid[p] |-> front_valid[p][0])
     else $error("clm_host_lists: admission without a head");
 
     a_adm_last :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_adm_valid[p] |-> (i_adm_last[p] == ((admitted_r[p] + 1'b1) == front_r[p][0].lines)))
+        i_adm_valid[p] |-> (i_adm_last[p] == ((admitted[p] + 1'b1) == front[p][0].lines)))
     else $error("clm_host_lists: last admission does not match the head's line count");
 
     a_last_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_last[p] |-> i_adm_valid[p]);
+
+    // the queued count less one is right only if a stopped host starts no piece
+    a_stop_no_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_stop && i_adm_valid[p] |-> (admitted[p] != '0))
+    else $error("clm_host_lists: piece started while stopped");
 
     a_head_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -424,20 +475,29 @@ module clm_host_lists
     a_front_packed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (!front_valid_r[p][1] || front_valid_r[p][0]) &&
-        (!front_valid_r[p][2] || front_valid_r[p][1]));
+        (!front_valid_r[p][2] || front_valid_r[p][1]) &&
+        (!front_valid_r[p][3] || front_valid_r[p][2]));
+
+    a_spare_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        front_valid_r[p][FRONT] |-> (!rest_valid_r[p] || (rest_first_r[p] == rest_last_r[p])))
+    else $error("clm_host_lists: more than one piece behind a spare piece");
 
     a_front_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(fetch_valid_r && (fetch_port_r == PORT_IDX_W'(p)) && !i_stop && (32'(front_count[p]) == FRONT)))
     else $error("clm_host_lists: refilled piece finds the front registers full");
 
+    a_queued_less :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_less_r[p] == queued_r[p] - 1'b1);
+
     a_queued_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid[p] |-> (queued_r[p] != '0))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid[p] |-> (queued[p] != '0))
     else $error("clm_host_lists: admission with no queued line");
 
     a_empty_queue :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (queued_r[p] == '0) |-> (!front_valid_r[p][0] && !rest_valid_r[p]));
+        (queued[p] == '0) |-> (!front_valid[p][0] && !rest_valid[p]));
   end
 `endif
 

@@ -22,37 +22,53 @@ module clm_maint_walker
 );
 
   logic [LINE_AW-1:0] line_r;
+  logic [LINE_AW-1:0] line_next_r;
   logic [COUNT_W-1:0] issue_left_r;
   logic [COUNT_W-1:0] done_left_r;
   logic               valid_r;
+  logic               more_r;
+  logic               grant_r;
   logic               finished_r;
   logic               error_r;
 
-  logic               issue;
+  // grant, registered as it arrives
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_r <= 1'b0;
+    end else begin
+      grant_r <= i_zero_grant;
+    end
+  end
 
-  assign issue = valid_r && i_zero_grant;
-
-  // end flags from the counts before the step, so no compare follows the decrement
+  // The line and count registers take a grant one cycle late. The offer is read through the
+  // registered grant from the line after and the flag of a further line, both kept ready.
+  // End flags come from the counts before the step, so no compare follows the decrement.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_r       <= '0;
+      line_next_r  <= LINE_AW'(1);
       issue_left_r <= '0;
       done_left_r  <= '0;
       valid_r      <= 1'b0;
+      more_r       <= 1'b0;
       finished_r   <= 1'b1;
       error_r      <= 1'b0;
     end else if (i_start) begin
       line_r       <= i_first_line;
+      line_next_r  <= i_first_line + 1'b1;
       issue_left_r <= i_count;
       done_left_r  <= i_count;
       valid_r      <= (i_count != '0);
+      more_r       <= (i_count > COUNT_W'(1));
       finished_r   <= (i_count == '0);
       error_r      <= 1'b0;
     end else begin
-      if (issue) begin
-        line_r       <= line_r + 1'b1;
+      if (grant_r) begin
+        line_r       <= line_next_r;
+        line_next_r  <= line_next_r + 1'b1;
         issue_left_r <= issue_left_r - 1'b1;
-        valid_r      <= (issue_left_r != COUNT_W'(1));
+        valid_r      <= more_r;
+        more_r       <= (issue_left_r > COUNT_W'(2));
       end
       if (i_zero_done) begin
         done_left_r <= done_left_r - 1'b1;
@@ -62,24 +78,31 @@ module clm_maint_walker
     end
   end
 
-  assign o_zero_valid = valid_r;
-  assign o_zero_line  = line_r;
+  assign o_zero_valid = grant_r ? more_r : valid_r;
+  assign o_zero_line  = grant_r ? line_next_r : line_r;
   assign o_finished   = finished_r;
   assign o_error      = error_r;
 
 `ifndef SYNTHESIS
   a_grant_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zero_grant |-> valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zero_grant |-> o_zero_valid)
   else $error("clm_maint_walker: grant without a line");
+  a_grant_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r |-> valid_r && !i_start)
+  else $error("clm_maint_walker: registered grant without a line");
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_zero_done |-> (done_left_r > issue_left_r))
+                   i_zero_done |-> (done_left_r > issue_left_r - COUNT_W'(grant_r)))
   else $error("clm_maint_walker: completion without an issued line");
   a_no_start_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> finished_r)
   else $error("clm_maint_walker: new pass while lines are in flight");
   a_valid_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == (issue_left_r != '0));
+  a_more_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) more_r == (issue_left_r > COUNT_W'(1)));
+  a_line_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_next_r == line_r + 1'b1);
   a_finished_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finished_r == (done_left_r == '0));
 `endif
