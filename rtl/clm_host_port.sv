@@ -442,33 +442,54 @@ module clm_host_port
   );
 
   // fence counts, lines per epoch from the lookup until admission
+  // An admission is registered as it arrives and taken off a count in the next cycle, so a
+  // count is busy while it differs from the admissions still to be taken off.
+  logic [NUM_PORTS-1:0] adm_r;
+  logic [NUM_PORTS-1:0] adm_epoch_r;
   logic [1:0][PEND_W-1:0] pend_r;
+  logic [1:0][PEND_W-1:0] pend_nxt;
   logic [1:0][PEND_W-1:0] pend_admitted;
 
-  always_comb begin
-    pend_admitted = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (i_adm_valid[p]) begin
-        pend_admitted[o_head[p].epoch] = pend_admitted[o_head[p].epoch] + 1'b1;
-      end
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      adm_r <= '0;
+    end else begin
+      adm_r <= i_adm_valid & ~{NUM_PORTS{i_stop}};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      pend_r <= '0;
-    end else if (!i_stop) begin
-      for (int e = 0; e < 2; e++) begin
-        pend_r[e] <= pend_r[e] - pend_admitted[e] +
-            ((pass && (i_lk_epoch == e[0])) ? PEND_W'(info.lines) : '0);
+    for (int p = 0; p < NUM_PORTS; p++) adm_epoch_r[p] <= o_head[p].epoch;
+  end
+
+  always_comb begin
+    pend_admitted = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (adm_r[p]) begin
+        pend_admitted[adm_epoch_r[p]] = pend_admitted[adm_epoch_r[p]] + 1'b1;
       end
     end
   end
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
+      pend_nxt[e] = pend_r[e] - pend_admitted[e] +
+          ((pass && !i_stop && (i_lk_epoch == e[0])) ? PEND_W'(info.lines) : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      pend_r <= '0;
+    end else begin
+      pend_r <= pend_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
       o_pend_busy[e] = i_stop ? partial_busy[e] :
-          ((pend_r[e] != '0) || (s5_valid_r && s5_lookup && (i_lk_epoch == e[0])));
+          ((pend_r[e] != pend_admitted[e]) || (s5_valid_r && s5_lookup && (i_lk_epoch == e[0])));
     end
   end
 
@@ -579,7 +600,7 @@ module clm_host_port
   else $error("clm_host_port: pieces do not add up to the request");
 
   a_pend_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!rst_n || i_stop)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       (pend_admitted[0] <= pend_r[0]) && (pend_admitted[1] <= pend_r[1]))
   else $error("clm_host_port: admission of a line not counted");
 

@@ -19,6 +19,8 @@ module clm_host_port_tb;
   localparam int DRAIN_LIMIT = 20000;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int DEFAULT_SEED = 1;
+  localparam int FRONT_SLOTS = 4;
+  localparam int ADM_CHECKS_MIN = 1000;
 
   // dut
   logic                                      i_clk;
@@ -691,6 +693,75 @@ module clm_host_port_tb;
     i_bucket_neg = random_traffic && ($urandom % 50 == 0);
   endtask
 
+  // admission inputs end in registers: with this cycle's admission held low, the outputs to QoS
+  // and the next state of the request lists and the fence counts come out the same
+  typedef struct packed {
+    logic [NUM_PORTS-1:0]                    head_valid;
+    piece_t [NUM_PORTS-1:0]                  head;
+    logic [NUM_PORTS-1:0][QLINES_W-1:0]      queued_lines;
+    logic [1:0]                              pend_busy;
+    logic [NUM_PORTS-1:0][FRONT_SLOTS-1:0]   front_valid_nxt;
+    piece_t [NUM_PORTS-1:0][FRONT_SLOTS-1:0] front_nxt;
+    logic [NUM_PORTS-1:0][LINES_W-1:0]       admitted_nxt;
+    logic [NUM_PORTS-1:0]                    rest_valid_nxt;
+    logic [NUM_PORTS-1:0][TAG_W+1:0]         rest_first_nxt;
+    logic [NUM_PORTS-1:0][TAG_W+1:0]         rest_last_nxt;
+    logic [NUM_PORTS-1:0][QLINES_W-1:0]      queued_nxt;
+    logic [NUM_PORTS-1:0]                    link_write0;
+    logic [NUM_PORTS-1:0][TAG_W+1:0]         link_addr0;
+    logic [NUM_PORTS-1:0][TAG_W+1:0]         link_data0;
+    logic [NUM_PORTS-1:0]                    link_write1;
+    logic [NUM_PORTS-1:0][TAG_W+1:0]         link_addr1;
+    logic [NUM_PORTS-1:0][TAG_W+1:0]         link_data1;
+    logic [1:0][PEND_W-1:0]                  pend_nxt;
+  } adm_view_t;
+
+  int adm_checks;
+
+  function automatic adm_view_t adm_view();
+    adm_view_t view;
+    view.head_valid      = o_head_valid;
+    view.head            = o_head;
+    view.queued_lines    = o_queued_lines;
+    view.pend_busy       = o_pend_busy;
+    view.front_valid_nxt = u_dut.u_lists.front_valid_nxt;
+    view.front_nxt       = u_dut.u_lists.front_nxt;
+    view.admitted_nxt    = u_dut.u_lists.admitted_nxt;
+    view.rest_valid_nxt  = u_dut.u_lists.rest_valid_nxt;
+    view.rest_first_nxt  = u_dut.u_lists.rest_first_nxt;
+    view.rest_last_nxt   = u_dut.u_lists.rest_last_nxt;
+    view.queued_nxt      = u_dut.u_lists.queued_nxt;
+    view.link_write0     = u_dut.u_lists.link_write0;
+    view.link_addr0      = u_dut.u_lists.link_addr0;
+    view.link_data0      = u_dut.u_lists.link_data0;
+    view.link_write1     = u_dut.u_lists.link_write1;
+    view.link_addr1      = u_dut.u_lists.link_addr1;
+    view.link_data1      = u_dut.u_lists.link_data1;
+    view.pend_nxt        = u_dut.pend_nxt;
+    return view;
+  endfunction
+
+  task automatic check_adm_registered();
+    logic      [NUM_PORTS-1:0] adm_valid;
+    logic      [NUM_PORTS-1:0] adm_last;
+    adm_view_t                 with_adm;
+    if (i_adm_valid == '0) return;
+    adm_valid = i_adm_valid;
+    adm_last = i_adm_last;
+    with_adm = adm_view();
+    i_adm_valid = '0;
+    i_adm_last = '0;
+    #1;
+    if (adm_view() !== with_adm) begin
+      fail_check($sformatf(
+                 "admission %b (last %b) reaches logic before a register", adm_valid, adm_last));
+    end
+    i_adm_valid = adm_valid;
+    i_adm_last  = adm_last;
+    #1;
+    adm_checks++;
+  endtask
+
   // check what the design shows in this cycle, before the clock edge
   task automatic check_outputs();
     bit busy_expect[2];
@@ -972,6 +1043,7 @@ module clm_host_port_tb;
     pull_issue_job = pull_now;
     pull_pending   = 0;
     #1;
+    check_adm_registered();
     check_outputs();
     ar_hs         = i_arvalid && o_arready;
     aw_hs         = i_awvalid && o_awready;
@@ -1144,6 +1216,7 @@ module clm_host_port_tb;
     pieces_seen = 0;
     splits_seen = 0;
     stops_done = 0;
+    adm_checks = 0;
     charge_expect = -1;
     bench_running = 0;
     lookup_reply = 0;
@@ -1281,22 +1354,23 @@ module clm_host_port_tb;
     if (log_queue.size() != 0) fail_check("failed request without a log event");
 
     if (reads_done < 1000 || writes_done < 1000 || failed_done < 100 || wraps_done < 50 ||
-        splits_seen < 20 || stops_done < 2) begin
+        splits_seen < 20 || stops_done < 2 || adm_checks < ADM_CHECKS_MIN) begin
       fail_check($sformatf(
-                 "coverage: reads %0d writes %0d failed %0d wraps %0d splits %0d",
+                 "coverage: reads %0d writes %0d failed %0d wraps %0d splits %0d admissions %0d",
                  reads_done,
                  writes_done,
                  failed_done,
                  wraps_done,
-                 splits_seen
+                 splits_seen,
+                 adm_checks
                  ));
     end
 
     if ($test$plusargs("stats")) begin
       $display(
-          "stats: cycles %0d reads %0d writes %0d failed %0d wraps %0d logs %0d pieces %0d splits %0d stops %0d",
+          "stats: cycles %0d reads %0d writes %0d failed %0d wraps %0d logs %0d pieces %0d splits %0d stops %0d admissions %0d",
           cycle, reads_done, writes_done, failed_done, wraps_done, logs_seen, pieces_seen,
-          splits_seen, stops_done);
+          splits_seen, stops_done, adm_checks);
     end
     if (errors != 0) $fatal(1, "FAIL clm_host_port_tb: %0d errors", errors);
     $display("PASS clm_host_port_tb");
