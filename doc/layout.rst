@@ -133,8 +133,6 @@ not cover it.
 Feedthrough output                                 Receiving unit      Logic before the first register
 =================================================  ==================  ================================================
 ``clm_qos`` ``o_alloc_valid``, ``o_alloc``         memory port         tracker hazard check, entry state, AR register
-``clm_qos`` ``o_adm_valid``, ``o_adm_last``        host port           request lists' front and counts
-``clm_qos`` ``o_zero_grant``                       maintenance engine  zero-fill walkers
 ``clm_ret_xbar`` ``o_gnt_valid``, ``o_gnt_host``   memory port         return lists, read buffer address, tracker frees
 ``clm_ret_xbar`` ``o_host_valid``, ``o_host_ret``  host port           reorder queue and error state
 ``clm_pull_net`` ``o_pull_ready``                  memory port         write launch and write pick
@@ -144,6 +142,15 @@ Feedthrough output                                 Receiving unit      Logic bef
 ``clm_maint`` ``o_op_ready``                       management          command executor
 ``clm_mgmt`` ``o_done_ready``                      maintenance engine  operation counters
 =================================================  ==================  ================================================
+
+The admissions of QoS (``o_adm_valid``, ``o_adm_last``) end in registers in the
+host port, and its zero-fill grant (``o_zero_grant``) ends in a register in
+each zero-fill walker. The request lists, the fence counts and the walkers take
+these registered inputs into their state one cycle later. The heads, queued
+lines and zero-fill lines that QoS arbitrates on leave the host port and the
+maintenance engine from registers through one two-input multiplexer, which
+the registered admission or grant selects, so QoS sees the same heads in the
+same cycles as if the state had been updated at once.
 
 For the return grant, ``make synth-unit UNIT=clm_mem_port_ret`` (constraints of
 commit c71b0de, RTL unchanged since) gives 1,064.6 ps

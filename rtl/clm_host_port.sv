@@ -446,15 +446,18 @@ module clm_host_port
   // count is busy while it differs from the admissions still to be taken off.
   logic [NUM_PORTS-1:0] adm_r;
   logic [NUM_PORTS-1:0] adm_epoch_r;
+  logic stop_r;
   logic [1:0][PEND_W-1:0] pend_r;
   logic [1:0][PEND_W-1:0] pend_nxt;
   logic [1:0][PEND_W-1:0] pend_admitted;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      adm_r <= '0;
+      adm_r  <= '0;
+      stop_r <= 1'b0;
     end else begin
-      adm_r <= i_adm_valid & ~{NUM_PORTS{i_stop}};
+      adm_r  <= i_adm_valid;
+      stop_r <= i_stop;
     end
   end
 
@@ -465,7 +468,7 @@ module clm_host_port
   always_comb begin
     pend_admitted = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (adm_r[p]) begin
+      if (adm_r[p] && !stop_r) begin
         pend_admitted[adm_epoch_r[p]] = pend_admitted[adm_epoch_r[p]] + 1'b1;
       end
     end
