@@ -195,10 +195,22 @@ module clm_maint_props
   assign dut_slot_valid = u_dut.slot_valid_r;
   assign dut_slot_op    = u_dut.slot_op_r;
 
-  // a walker takes a grant into its count one cycle late
+  // a walker takes a grant into its registers one cycle late
+  logic [NUM_PORTS-1:0]              walker_grant_r;
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] walker_issue_left_r;
+  logic [NUM_PORTS-1:0]              walker_valid_r;
+  logic [NUM_PORTS-1:0]              walker_more_r;
+  logic [NUM_PORTS-1:0]              walker_line_ready;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign walker_issue_left[p] = u_dut.g_walker[p].u_walker.issue_left_r -
-        COUNT_W'(u_dut.g_walker[p].u_walker.grant_r);
+    assign walker_grant_r[p] = u_dut.g_walker[p].u_walker.grant_r;
+    assign walker_issue_left_r[p] = u_dut.g_walker[p].u_walker.issue_left_r;
+    assign walker_valid_r[p] = u_dut.g_walker[p].u_walker.valid_r;
+    assign walker_more_r[p] = u_dut.g_walker[p].u_walker.more_r;
+    assign walker_line_ready[p] = (u_dut.g_walker[p].u_walker.line_next_r ==
+                                   u_dut.g_walker[p].u_walker.line_r + 1'b1) &&
+        (u_dut.g_walker[p].u_walker.offer_stays_r != walker_grant_r[p]);
+    assign walker_issue_left[p] = walker_issue_left_r[p] - COUNT_W'(walker_grant_r[p]);
     assign walker_done_left[p] = u_dut.g_walker[p].u_walker.done_left_r;
     assign walker_valid[p] = zero_valid[p];
     assign walker_finished[p] = u_dut.g_walker[p].u_walker.finished_r;
@@ -233,6 +245,10 @@ module clm_maint_props
           (walker_valid[p] != (walker_issue_left[p] != '0)) ||
           (walker_finished[p] != (walker_done_left[p] == '0)) ||
           ((dut_state != STATE_FILL) && (walker_done_left[p] != '0)))
+        lemma_walker = 1'b0;
+      if ((walker_grant_r[p] && (walker_issue_left_r[p] == '0)) ||
+          (walker_valid_r[p] != (walker_issue_left_r[p] != '0)) ||
+          (walker_more_r[p] != (walker_issue_left_r[p] > COUNT_W'(1))) || !walker_line_ready[p])
         lemma_walker = 1'b0;
     end
     if (((dut_state == STATE_SETUP) || (dut_state == STATE_FILL)) &&

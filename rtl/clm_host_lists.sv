@@ -161,16 +161,24 @@ module clm_host_lists
   logic   [    NODES-1:0][     NODE_W-1:0] next_r;
 
   // admission, registered as it arrives
+  // The outputs are selected by copies of the registered admission, inverted so that synthesis
+  // keeps them apart from the copies that the next state reads, which carry a far larger load.
   logic   [NUM_PORTS-1:0]                  adm_valid_r;
   logic   [NUM_PORTS-1:0]                  adm_last_r;
+  logic   [NUM_PORTS-1:0]                  head_stays_r;
+  logic   [NUM_PORTS-1:0]                  count_stays_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      adm_valid_r <= '0;
-      adm_last_r  <= '0;
+      adm_valid_r   <= '0;
+      adm_last_r    <= '0;
+      head_stays_r  <= '1;
+      count_stays_r <= '1;
     end else begin
-      adm_valid_r <= i_adm_valid;
-      adm_last_r  <= i_adm_last;
+      adm_valid_r   <= i_adm_valid;
+      adm_last_r    <= i_adm_last;
+      head_stays_r  <= ~i_adm_last;
+      count_stays_r <= ~i_adm_valid;
     end
   end
 
@@ -408,15 +416,14 @@ module clm_host_lists
   always_comb begin
     o_partial_busy = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_head_valid[p] = front_valid[p][0];
-      o_head[p]       = front[p][0];
+      o_head_valid[p]   = head_stays_r[p] ? front_valid_r[p][0] : front_valid_r[p][1];
+      o_head[p]         = head_stays_r[p] ? front_r[p][0] : front_r[p][1];
+      o_queued_lines[p] = count_stays_r[p] ? queued_r[p] : queued_less_r[p];
       if (front_valid_r[p][0] && !adm_last_r[p] && (adm_valid_r[p] || (admitted_r[p] != '0))) begin
         o_partial_busy[front_r[p][0].epoch] = 1'b1;
       end
     end
   end
-
-  assign o_queued_lines = queued;
 
 `ifndef SYNTHESIS
   a_split_ports :
@@ -487,6 +494,10 @@ module clm_host_lists
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(fetch_valid_r && (fetch_port_r == PORT_IDX_W'(p)) && !i_stop && (32'(front_count[p]) == FRONT)))
     else $error("clm_host_lists: refilled piece finds the front registers full");
+
+    a_select_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (head_stays_r[p] != adm_last_r[p]) && (count_stays_r[p] != adm_valid_r[p]));
 
     a_queued_less :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_less_r[p] == queued_r[p] - 1'b1);

@@ -28,15 +28,20 @@ module clm_maint_walker
   logic               valid_r;
   logic               more_r;
   logic               grant_r;
+  logic               offer_stays_r;
   logic               finished_r;
   logic               error_r;
 
   // grant, registered as it arrives
+  // The offer is selected by a copy of the registered grant, inverted so that synthesis keeps it
+  // apart from the copy that the counters read, which carries a far larger load.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      grant_r <= 1'b0;
+      grant_r       <= 1'b0;
+      offer_stays_r <= 1'b1;
     end else begin
-      grant_r <= i_zero_grant;
+      grant_r       <= i_zero_grant;
+      offer_stays_r <= !i_zero_grant;
     end
   end
 
@@ -78,8 +83,8 @@ module clm_maint_walker
     end
   end
 
-  assign o_zero_valid = grant_r ? more_r : valid_r;
-  assign o_zero_line  = grant_r ? line_next_r : line_r;
+  assign o_zero_valid = offer_stays_r ? valid_r : more_r;
+  assign o_zero_line  = offer_stays_r ? line_r : line_next_r;
   assign o_finished   = finished_r;
   assign o_error      = error_r;
 
@@ -101,6 +106,8 @@ module clm_maint_walker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == (issue_left_r != '0));
   a_more_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) more_r == (issue_left_r > COUNT_W'(1)));
+  a_select_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_stays_r != grant_r);
   a_line_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_next_r == line_r + 1'b1);
   a_finished_count :
