@@ -153,10 +153,8 @@ The layout gives each unit 1,250 ps of a path that crosses a unit boundary.
 ``make synth-unit UNIT=<module>`` synthesizes one module alone at the large
 build's parameters and times it against that budget. The units below are
 those whose budget shapes their RTL. Slack is the worst at the slow corner, in
-ps. The host port's read and write paths were synthesized with the
-parameters of their layout (``SYNTH_PARAMS``), and the request lists were
-timed by hand in OpenROAD with ``syn/constraint.sdc`` on the netlist of the
-synthesis step of ``make pnr-clm_host_lists``.
+ps. The host port's read and write paths and the request lists were
+synthesized with the parameters of their layout (``SYNTH_PARAMS``).
 
 ====================  ======  ====================================================  =======
 Unit                  Slack   Worst path                                            Commit
@@ -167,7 +165,7 @@ Unit                  Slack   Worst path                                        
 ``clm_host_port``     -114.1  ``i_ret`` to ``u_rd/u_order/next_r``                  e17a26a
 ``clm_host_rd``       225.0   ``i_ret`` to ``serve_addr_r``                         e771cd4
 ``clm_host_wr``       528.9   ``i_wack_valid`` to ``acked_r``                       e771cd4
-``clm_host_lists``    190.1   ``i_done_tag`` to ``next_r``                          711f5ae
+``clm_host_lists``    292.4   ``i_done_tag`` to ``queued_less_r``                   ae218d3
 ====================  ======  ====================================================  =======
 
 The RTL keeps these paths short in the following ways.
@@ -209,6 +207,14 @@ The RTL keeps these paths short in the following ways.
   request stage a cycle later, and the read path's output data is one gate
   behind the reorder buffer, selected by eight registered copies of the output
   select, one for each 64 lanes.
+* The request lists register QoS's admissions as they arrive and update their
+  front registers and counts from the registered admission a cycle later. The
+  head and the queued lines are selected between registers by a registered
+  copy of the admission that serves the outputs alone. A new piece that finds
+  the front full waits in a fourth front register, which counts as the first
+  piece of the list unless the head's last line was admitted in that cycle.
+  The host port's fence counts and the zero-fill walkers take the admissions
+  and the zero-fill grant in the same way.
 
 The host port is timed whole in ``make synth-large``, its inside on its own
 netlist and its ports through its timing model at the top level (commit

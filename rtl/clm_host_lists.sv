@@ -148,7 +148,7 @@ module clm_host_lists
     end
   end
 
-  // per-port state, before the admission of the cycle before
+  // per-port state, without last cycle's admission
   logic   [NUM_PORTS-1:0][FRONT_SLOTS-1:0] front_valid_r;
   piece_t [NUM_PORTS-1:0][FRONT_SLOTS-1:0] front_r;
   logic   [NUM_PORTS-1:0][     NODE_W-1:0] spare_node_r;
@@ -183,10 +183,10 @@ module clm_host_lists
   end
 
   // state of this cycle
-  // The registers take an admission one cycle late, so the head, the admitted count and the
-  // queued lines are read through the registered admission. A piece placed in the spare slot
-  // found the front full. It belongs behind the front if the head left in the cycle it came, and
-  // at the start of the list otherwise.
+  // The registers take an admission a cycle late, so this cycle's head, admitted count and queued
+  // lines are read through the registered admission. A new piece that found the front full waits
+  // in the spare slot. It is the third front piece if the head left in the cycle the piece came,
+  // and the first piece of the list otherwise.
   logic   [NUM_PORTS-1:0][   FRONT-1:0] front_valid;
   piece_t [NUM_PORTS-1:0][   FRONT-1:0] front;
   logic   [NUM_PORTS-1:0][ LINES_W-1:0] admitted;
