@@ -48,6 +48,49 @@ module clm_maint_walker
   // The line and count registers take a grant one cycle late. The offer is read through the
   // registered grant from the line after and the flag of a further line, both kept ready.
   // End flags come from the counts before the step, so no compare follows the decrement.
+  logic [LINE_AW-1:0] line_nxt;
+  logic [LINE_AW-1:0] line_next_nxt;
+  logic [COUNT_W-1:0] issue_left_nxt;
+  logic [COUNT_W-1:0] done_left_nxt;
+  logic               valid_nxt;
+  logic               more_nxt;
+  logic               finished_nxt;
+  logic               error_nxt;
+
+  always_comb begin
+    line_nxt       = line_r;
+    line_next_nxt  = line_next_r;
+    issue_left_nxt = issue_left_r;
+    done_left_nxt  = done_left_r;
+    valid_nxt      = valid_r;
+    more_nxt       = more_r;
+    finished_nxt   = finished_r;
+    error_nxt      = error_r;
+    if (i_start) begin
+      line_nxt       = i_first_line;
+      line_next_nxt  = i_first_line + 1'b1;
+      issue_left_nxt = i_count;
+      done_left_nxt  = i_count;
+      valid_nxt      = (i_count != '0);
+      more_nxt       = (i_count > COUNT_W'(1));
+      finished_nxt   = (i_count == '0);
+      error_nxt      = 1'b0;
+    end else begin
+      if (grant_r) begin
+        line_nxt       = line_next_r;
+        line_next_nxt  = line_next_r + 1'b1;
+        issue_left_nxt = issue_left_r - 1'b1;
+        valid_nxt      = more_r;
+        more_nxt       = (issue_left_r > COUNT_W'(2));
+      end
+      if (i_zero_done) begin
+        done_left_nxt = done_left_r - 1'b1;
+        finished_nxt  = (done_left_r == COUNT_W'(1));
+        error_nxt     = error_r || i_zero_error;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_r       <= '0;
@@ -58,28 +101,15 @@ module clm_maint_walker
       more_r       <= 1'b0;
       finished_r   <= 1'b1;
       error_r      <= 1'b0;
-    end else if (i_start) begin
-      line_r       <= i_first_line;
-      line_next_r  <= i_first_line + 1'b1;
-      issue_left_r <= i_count;
-      done_left_r  <= i_count;
-      valid_r      <= (i_count != '0);
-      more_r       <= (i_count > COUNT_W'(1));
-      finished_r   <= (i_count == '0);
-      error_r      <= 1'b0;
     end else begin
-      if (grant_r) begin
-        line_r       <= line_next_r;
-        line_next_r  <= line_next_r + 1'b1;
-        issue_left_r <= issue_left_r - 1'b1;
-        valid_r      <= more_r;
-        more_r       <= (issue_left_r > COUNT_W'(2));
-      end
-      if (i_zero_done) begin
-        done_left_r <= done_left_r - 1'b1;
-        finished_r  <= (done_left_r == COUNT_W'(1));
-        error_r     <= error_r || i_zero_error;
-      end
+      line_r       <= line_nxt;
+      line_next_r  <= line_next_nxt;
+      issue_left_r <= issue_left_nxt;
+      done_left_r  <= done_left_nxt;
+      valid_r      <= valid_nxt;
+      more_r       <= more_nxt;
+      finished_r   <= finished_nxt;
+      error_r      <= error_nxt;
     end
   end
 

@@ -35,9 +35,10 @@ module clm_maint_tb;
   logic                                        zero_active;
   logic      [   HOST_W-1:0]                   zero_host;
   logic      [        P-1:0]                   grant_enable;
+  logic      [        P-1:0]                   grant_hold = '0;
 
   // the grant answers the offered line in the same cycle, as the port arbiter does
-  assign zero_grant = zero_valid & grant_enable;
+  assign zero_grant = zero_valid & grant_enable & ~grant_hold;
 
   clm_maint #(
       .NUM_HOSTS(H),
@@ -447,6 +448,47 @@ module clm_maint_tb;
     end
   end
 
+  // the zero-fill grant ends in a register: with this cycle's grants held low, the offers and
+  // the walkers' next state come out the same
+  localparam int WALKER_NEXT_W = 2 * LINE_AW + 2 * (EXT_LINE_W + 1) + 4;
+
+  logic [P-1:0][WALKER_NEXT_W-1:0] walker_next;
+  int                              grant_checks = 0;
+
+  for (genvar p = 0; p < P; p++) begin : g_walker_next
+    assign walker_next[p] = {
+      u_dut.g_walker[p].u_walker.line_nxt,
+      u_dut.g_walker[p].u_walker.line_next_nxt,
+      u_dut.g_walker[p].u_walker.issue_left_nxt,
+      u_dut.g_walker[p].u_walker.done_left_nxt,
+      u_dut.g_walker[p].u_walker.valid_nxt,
+      u_dut.g_walker[p].u_walker.more_nxt,
+      u_dut.g_walker[p].u_walker.finished_nxt,
+      u_dut.g_walker[p].u_walker.error_nxt
+    };
+  end
+
+  always @(negedge i_clk) begin
+    logic [P-1:0]                    granted;
+    logic [P-1:0]                    valid_seen;
+    logic [P-1:0][      LINE_AW-1:0] line_seen;
+    logic [P-1:0][WALKER_NEXT_W-1:0] next_seen;
+    if (i_rst_n && (zero_grant != '0)) begin
+      granted    = zero_grant;
+      valid_seen = zero_valid;
+      line_seen  = zero_line;
+      next_seen  = walker_next;
+      grant_hold = '1;
+      #1;
+      if ((zero_valid !== valid_seen) || (zero_line !== line_seen) || (walker_next !== next_seen)) begin
+        fail($sformatf("zero-fill grant %b reaches logic before a register", granted));
+      end
+      grant_hold = '0;
+      #1;
+      grant_checks++;
+    end
+  end
+
   // test plans
   function automatic plan_t new_plan(input mop_kind_e kind, input int host, input int dx,
                                      input bit old_epoch);
@@ -664,6 +706,7 @@ module clm_maint_tb;
     done_latency_max = 20;
     run_owner(30, 3, 15, 3);
 
+    if (grant_checks < 1000) fail($sformatf("only %0d zero-fill grants checked", grant_checks));
     if (errors != 0) $fatal(1, "clm_maint_tb: %0d errors", errors);
     $display("PASS clm_maint_tb");
     $finish;
