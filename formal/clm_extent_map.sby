@@ -5,7 +5,7 @@ large
 
 [options]
 mode prove
-depth 3
+depth 4
 
 [engines]
 smtbmc bitwuzla

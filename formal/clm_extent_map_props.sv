@@ -73,6 +73,27 @@ module clm_extent_map_props
       .o_init_done(init_done)
   );
 
+  // an update reaches the map the cycle after it is offered
+  logic                     upd_valid_r;
+  logic                     upd_write_r;
+  logic                     upd_flip_r;
+  logic        [HOST_W-1:0] upd_host_r;
+  logic        [  LX_W-1:0] upd_lx_r;
+  fmap_entry_t              upd_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+    end else begin
+      upd_valid_r <= i_upd_valid;
+    end
+    upd_write_r <= i_upd_write;
+    upd_flip_r  <= i_upd_flip;
+    upd_host_r  <= i_upd_host;
+    upd_lx_r    <= i_upd_lx;
+    upd_entry_r <= i_upd_entry;
+  end
+
   // reference model: every epoch, the watched forward map entry and the watched ownership entry
   logic        [NUM_HOSTS-1:0] model_epoch_r;
   logic        [NUM_HOSTS-1:0] model_flip;
@@ -81,12 +102,12 @@ module clm_extent_map_props
   logic                        upd_watch;
   logic                        own_watch;
 
-  assign upd_watch = i_upd_valid && (i_upd_host == HOST_W'(i_watch_host)) && (i_upd_lx == i_watch_lx);
+  assign upd_watch = upd_valid_r && (upd_host_r == HOST_W'(i_watch_host)) && (upd_lx_r == i_watch_lx);
   assign own_watch = i_own_valid && (i_own_dx == i_watch_dx);
 
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      model_flip[h] = i_upd_valid && i_upd_write && i_upd_flip && (i_upd_host == HOST_W'(h));
+      model_flip[h] = upd_valid_r && upd_write_r && upd_flip_r && (upd_host_r == HOST_W'(h));
     end
   end
 
@@ -98,7 +119,7 @@ module clm_extent_map_props
       model_own_r   <= '0;
     end else begin
       model_epoch_r <= model_epoch_r ^ model_flip;
-      if (upd_watch && i_upd_write) model_entry_r <= i_upd_entry;
+      if (upd_watch && upd_write_r) model_entry_r <= upd_entry_r;
       if (own_watch && i_own_write) model_own_r <= i_own_wdata;
     end
   end
@@ -129,7 +150,7 @@ module clm_extent_map_props
     end else begin
       lk_issue_r        <= lk_issue;
       lk_watch_r        <= lk_issue[i_watch_host] && (i_lk_lx[i_watch_host] == i_watch_lx);
-      upd_read_watch_r  <= upd_watch && !i_upd_write;
+      upd_read_watch_r  <= upd_watch && !upd_write_r;
       own_read_watch_r  <= own_watch && !i_own_write;
       upd_read_watch_rr <= upd_read_watch_r;
       own_read_watch_rr <= own_read_watch_r;
@@ -149,7 +170,7 @@ module clm_extent_map_props
 
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      ready_expect[h] = init_done && !(i_upd_valid && (i_upd_host == HOST_W'(h)));
+      ready_expect[h] = init_done && !(upd_valid_r && (upd_host_r == HOST_W'(h)));
     end
   end
 
@@ -195,12 +216,25 @@ module clm_extent_map_props
 
   logic lemma_init;
   logic lemma_store;
+  logic lemma_stage;
 
   assign lemma_init = (u_dut.init_done_r == (since_reset_r >= INIT_CNT_W'(INIT_DEPTH))) &&
       (u_dut.init_done_r || ((32'(u_dut.init_index_r) == 32'(since_reset_r)) &&
                              (model_entry_r == '0) && (model_own_r == '0) && (model_epoch_r == '0)));
   assign lemma_store = (!fmap_written || (watch_fmap_word == model_entry_r)) &&
       (!own_written || (watch_own_word == model_own_r));
+
+  // the unit's update register holds the update offered last cycle
+  always_comb begin
+    lemma_stage = 1'b1;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (u_dut.upd_req_r[h] != (upd_valid_r && (upd_host_r == HOST_W'(h)))) lemma_stage = 1'b0;
+    end
+    if (upd_valid_r && ((u_dut.upd_write_r != upd_write_r) || (u_dut.upd_flip_r != upd_flip_r) ||
+                        (u_dut.upd_lx_r != FMAP_ADDR_W'(upd_lx_r)) ||
+                        (u_dut.upd_entry_r != upd_entry_r)))
+      lemma_stage = 1'b0;
+  end
 
   // inputs as last seen
   logic [HOST_IDX_W-1:0] watch_host_r;
@@ -269,6 +303,8 @@ module clm_extent_map_props
   assert property (@(posedge i_clk) !i_rst_n || !live_r || lemma_init);
   f_lemma_store :
   assert property (@(posedge i_clk) !i_rst_n || !live_r || lemma_store);
+  f_lemma_stage :
+  assert property (@(posedge i_clk) !i_rst_n || !live_r || lemma_stage);
 `else
   m_watch_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) $past(
@@ -316,6 +352,8 @@ module clm_extent_map_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> lemma_init);
   a_lemma_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> lemma_store);
+  a_lemma_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> lemma_stage);
 `endif
 
 endmodule

@@ -80,6 +80,17 @@ module clm_maint_props
 
   assign release_take = i_op_valid && op_ready && (i_op.kind != MOP_HOST_DOWN);
 
+  // the engine registers the host busy bits, so its fence sees them a cycle late
+  logic [NUM_HOSTS-1:0][1:0] host_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_busy_r <= '0;
+    end else begin
+      host_busy_r <= i_host_pend_busy;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_free_r <= 1'b1;
@@ -91,6 +102,25 @@ module clm_maint_props
   // a completion is new when the done register was free in the cycle before
   assign done_new = done_valid && done_free_r;
   assign release_done = done_new && (done.op.kind != MOP_HOST_DOWN);
+
+  // host-downs offered as management offers them, never for a host already going down
+  logic [NUM_HOSTS-1:0] down_open_r;
+  logic                 down_offer;
+  logic                 down_offer_ok;
+
+  assign down_offer    = i_op_valid && (i_op.kind == MOP_HOST_DOWN);
+  assign down_offer_ok = !down_offer || !down_open_r[i_op.host[HOST_IDX_W-1:0]];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      down_open_r <= '0;
+    end else begin
+      if (done_new && (done.op.kind == MOP_HOST_DOWN)) begin
+        down_open_r[done.op.host[HOST_IDX_W-1:0]] <= 1'b0;
+      end
+      if (down_offer) down_open_r[i_op.host[HOST_IDX_W-1:0]] <= 1'b1;
+    end
+  end
 
   // releases accepted and not completed, in acceptance order
   logic [QUEUE_W-1:0] pending_r;
@@ -120,7 +150,7 @@ module clm_maint_props
   assign marked_host = marked_op_r.host[HOST_IDX_W-1:0];
 
   always_comb begin
-    old_epoch_busy = i_host_pend_busy[marked_host][marked_op_r.epoch];
+    old_epoch_busy = host_busy_r[marked_host][marked_op_r.epoch];
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (i_trk_busy[p][marked_host][marked_op_r.epoch]) old_epoch_busy = 1'b1;
     end
@@ -220,7 +250,13 @@ module clm_maint_props
     end
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (u_dut.down_pending_r[h] && (u_dut.down_op_r[h].kind != MOP_HOST_DOWN)) lemma_queue = 1'b0;
+      if (u_dut.down_pending_r[h] && !down_open_r[h]) lemma_queue = 1'b0;
+      if (u_dut.down_pending_r[h] && (32'(u_dut.down_op_r[h].host) != h)) lemma_queue = 1'b0;
     end
+    if (u_dut.host_busy_r != host_busy_r) lemma_queue = 1'b0;
+    if (done_new && (done.op.kind == MOP_HOST_DOWN) &&
+        u_dut.down_pending_r[done.op.host[HOST_IDX_W-1:0]])
+      lemma_queue = 1'b0;
   end
 
   always_comb begin
@@ -283,6 +319,8 @@ module clm_maint_props
   f_op :
   assume property (@(posedge i_clk) !i_rst_n || !i_op_valid ||
                    ((i_op.kind != mop_kind_e'(2'd3)) && (32'(i_op.host) < NUM_HOSTS)));
+  f_down_once :
+  assume property (@(posedge i_clk) !i_rst_n || down_offer_ok);
 
   // zero-fill lines granted only when offered, answered only when granted
   f_zero_grant :
@@ -324,6 +362,8 @@ module clm_maint_props
   m_op :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_op_valid |-> (i_op.kind != mop_kind_e'(2'd3)) && (32'(i_op.host) < NUM_HOSTS));
+  m_down_once :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) down_offer_ok);
   m_zero_grant :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) (i_zero_grant & ~zero_valid) == '0);
   m_zero_done :

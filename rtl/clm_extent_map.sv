@@ -62,8 +62,34 @@ module clm_extent_map
   assign init_active = !init_done_r;
   assign o_init_done = init_done_r;
 
+  // Updates are registered where they enter and reach the map a cycle later, so that the
+  // lookup ready of the host they touch comes straight from a register.
+  logic        [  NUM_HOSTS-1:0] upd_req_r;
+  logic                          upd_write_r;
+  logic                          upd_flip_r;
+  logic        [FMAP_ADDR_W-1:0] upd_lx_r;
+  fmap_entry_t                   upd_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_req_r <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        upd_req_r[h] <= init_done_r && i_upd_valid && (i_upd_host == HOST_W'(h));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_upd_valid) begin
+      upd_write_r <= i_upd_write;
+      upd_flip_r  <= i_upd_flip;
+      upd_lx_r    <= FMAP_ADDR_W'(i_upd_lx);
+      upd_entry_r <= i_upd_entry;
+    end
+  end
+
   // forward maps
-  logic        [NUM_HOSTS-1:0] upd_hit;
   logic        [NUM_HOSTS-1:0] upd_hit_r;
   logic        [NUM_HOSTS-1:0] lk_issue;
   fmap_entry_t                 fmap_rdata[NUM_HOSTS];
@@ -77,16 +103,15 @@ module clm_extent_map
     logic        [FMAP_ADDR_W-1:0] ram_addr;
     fmap_entry_t                   ram_wdata;
 
-    assign upd_hit[h] = init_done_r && i_upd_valid && (i_upd_host == HOST_W'(h));
-    assign o_lk_ready[h] = init_done_r && !upd_hit[h];
-    assign lk_issue[h] = i_lk_valid[h] && o_lk_ready[h];
+    assign o_lk_ready[h] = init_done_r && !upd_req_r[h];
+    assign lk_issue[h]   = i_lk_valid[h] && o_lk_ready[h];
 
     always_comb begin
-      ram_en = fmap_init || upd_hit[h] || lk_issue[h];
-      ram_wr = init_active || (upd_hit[h] && i_upd_write);
-      ram_wdata = init_active ? fmap_entry_t'('0) : i_upd_entry;
+      ram_en = fmap_init || upd_req_r[h] || lk_issue[h];
+      ram_wr = init_active || (upd_req_r[h] && upd_write_r);
+      ram_wdata = init_active ? fmap_entry_t'('0) : upd_entry_r;
       if (init_active) ram_addr = FMAP_ADDR_W'(init_index_r);
-      else if (upd_hit[h]) ram_addr = FMAP_ADDR_W'(i_upd_lx);
+      else if (upd_req_r[h]) ram_addr = upd_lx_r;
       else ram_addr = FMAP_ADDR_W'(i_lk_lx[h]);
     end
 
@@ -110,7 +135,7 @@ module clm_extent_map
   logic [NUM_HOSTS-1:0] lk_epoch_r;
   logic [NUM_HOSTS-1:0] epoch_flip;
 
-  assign epoch_flip = (i_upd_write && i_upd_flip) ? upd_hit : '0;
+  assign epoch_flip = (upd_write_r && upd_flip_r) ? upd_req_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -120,7 +145,7 @@ module clm_extent_map
     end else begin
       epoch_r    <= epoch_r ^ epoch_flip;
       lk_epoch_r <= epoch_r;
-      upd_hit_r  <= upd_hit;
+      upd_hit_r  <= upd_req_r;
     end
   end
 
@@ -241,7 +266,11 @@ module clm_extent_map
   else $error("clm_extent_map: epoch flip without a write");
 
   a_one_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(upd_hit) && $onehot0(own_hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      upd_req_r
+  ) && $onehot0(
+      own_hit
+  ));
 
   logic [NUM_HOSTS-1:0] epoch_seen_r;
   logic                 flip_seen_r;
@@ -252,7 +281,7 @@ module clm_extent_map
       flip_seen_r  <= 1'b0;
     end else begin
       epoch_seen_r <= epoch_r;
-      flip_seen_r  <= i_upd_valid && i_upd_write && i_upd_flip;
+      flip_seen_r  <= (upd_req_r != '0) && upd_write_r && upd_flip_r;
     end
   end
 
@@ -267,7 +296,7 @@ module clm_extent_map
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_done |=> o_init_done);
 
   a_no_lookup_of_updated_host :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lk_issue & upd_hit) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lk_issue & upd_req_r) == '0);
 `endif
 
 endmodule

@@ -245,11 +245,12 @@ module clm_host_port
       .o_rd_data(info)
   );
 
-  // cycle 4: lookup issue
+  // Cycle 4: lookup issue. The stop is kept out of the lookup valid, so that no path runs from
+  // management through the port to the map. A read in the first cycle of a stop is dropped.
   assign lookup_needed = decode_valid && (decode_err == DERR_NONE);
   assign stall         = lookup_needed && !i_lk_ready;
   assign advance       = decode_valid && !stall && !i_stop;
-  assign o_lk_valid    = lookup_needed && !i_stop;
+  assign o_lk_valid    = lookup_needed;
   assign o_lk_lx       = decode_lx;
 
   logic                      s5_valid_r;

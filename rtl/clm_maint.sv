@@ -14,7 +14,7 @@ module clm_maint
     input chan_cfg_t                 i_chan,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // operations
+    // operations, a host-down taken at once and a release while the queue has room
     input  logic                                i_op_valid,
     input  mop_t                                i_op,
     output logic                                o_op_ready,
@@ -89,6 +89,7 @@ module clm_maint
   logic                                    down_report;
 
   // handshakes
+  logic    [ NUM_HOSTS-1:0][          1:0] host_busy_r;
   logic                                    op_fire;
   logic                                    op_release;
   logic                                    op_down;
@@ -108,21 +109,25 @@ module clm_maint
   assign queue_full = (count_r == (SLOT_IDX_W + 1)'(MOP_QUEUE));
 
   // operation handshake
-  always_comb begin
-    if (i_op.kind == MOP_HOST_DOWN) begin
-      o_op_ready = !down_pending_r[i_op.host[HOST_IDX_W-1:0]];
-    end else begin
-      o_op_ready = !queue_full;
-    end
-  end
-
-  assign op_fire    = i_op_valid && o_op_ready;
+  assign o_op_ready = !queue_full;
+  assign op_fire    = i_op_valid && ((i_op.kind == MOP_HOST_DOWN) || !queue_full);
   assign op_down    = op_fire && (i_op.kind == MOP_HOST_DOWN);
   assign op_release = op_fire && (i_op.kind != MOP_HOST_DOWN);
 
+  // The host ports' busy bits are registered where they enter, so the fence and host-down see
+  // them a cycle late. Lines pass from a host count to a tracker count in one cycle, so the late
+  // copy overlaps the tracker count and never hides a line.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_busy_r <= '0;
+    end else begin
+      host_busy_r <= i_host_pend_busy;
+    end
+  end
+
   // fence of the running operation
   always_comb begin
-    fence_clear = !i_host_pend_busy[head_op.host[HOST_IDX_W-1:0]][head_op.epoch];
+    fence_clear = !host_busy_r[head_op.host[HOST_IDX_W-1:0]][head_op.epoch];
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (i_trk_busy[p][head_op.host[HOST_IDX_W-1:0]][head_op.epoch]) fence_clear = 1'b0;
     end
@@ -171,7 +176,7 @@ module clm_maint
   // host-down completion
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      host_idle[h] = (i_host_pend_busy[h] == '0);
+      host_idle[h] = (host_busy_r[h] == '0);
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_trk_busy[p][h] != '0) host_idle[h] = 1'b0;
       end
@@ -351,6 +356,10 @@ module clm_maint
   a_host_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_op_valid |-> (32'(i_op.host) < NUM_HOSTS));
+  a_down_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   op_down |-> !down_pending_r[i_op.host[HOST_IDX_W-1:0]])
+  else $error("clm_maint: host-down of a host already going down");
   a_ports_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    walker_start |-> ((1 << i_chan.ports_log) <= NUM_PORTS))

@@ -19,10 +19,13 @@ module clm_mem_port_wr
     input  line_req_t                 i_alloc,
     output logic                      o_alloc_issue,
 
-    // write-data pull
+    // write-data pull, the head write and the one behind it, granted a cycle after the request
     output logic                o_pull_valid,
     output logic   [HOST_W-1:0] o_pull_host,
     output logic   [SLOT_W-1:0] o_pull_slot,
+    output logic                o_pull_next_valid,
+    output logic   [HOST_W-1:0] o_pull_next_host,
+    output logic   [SLOT_W-1:0] o_pull_next_slot,
     input  logic                i_pull_ready,
     input  logic                i_pull_data_valid,
     input  wline_t              i_pull_data,
@@ -63,12 +66,23 @@ module clm_mem_port_wr
 
   localparam int ELEM_W = $bits(wr_elem_t);
 
-  // launch register, holds a write until its pull is granted
+  // launch queue, the head write and the one behind it
   logic                       launch_valid_r;
   wr_cmd_t                    launch_cmd_r;
+  logic                       next_valid_r;
+  wr_cmd_t                    next_cmd_r;
   logic                       launch_fire;
+  logic                       launch_skip;
   logic                       launch_load;
+  logic                       launch_new;
+  wr_cmd_t                    new_cmd;
+  logic                       head_load;
+  logic                       head_from_next;
+  logic                       next_load;
+  logic                       next_pull;
+  logic     [STAGE_CNT_W-1:0] stage_used;
   logic                       credit_ok;
+  logic                       credit_two;
 
   // pull latency stages
   logic                       stage1_valid_r;
@@ -102,36 +116,75 @@ module clm_mem_port_wr
   wack_t                      wack_r;
   logic     [  TRK_IDX_W-1:0] wack_idx_r;
 
+  // staging room for the head, and for the write behind it once the head has left
+  assign stage_used = fifo_count + STAGE_CNT_W'(stage1_valid_r) + STAGE_CNT_W'(stage2_valid_r);
+  assign credit_ok = stage_used < STAGE_CNT_W'(STAGE_DEPTH);
+  assign credit_two = stage_used < STAGE_CNT_W'(STAGE_DEPTH - 1);
+
   // launch
-  assign credit_ok = (32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r)) < STAGE_DEPTH;
   assign launch_fire = launch_valid_r && credit_ok && (launch_cmd_r.req.maint || i_pull_ready);
-  assign launch_load = !launch_valid_r || launch_fire;
+  assign launch_skip = launch_valid_r && credit_ok && launch_cmd_r.req.maint;
+  assign launch_load = !next_valid_r || launch_fire;
   assign o_take = launch_load && i_pick_valid;
   assign o_alloc_issue = launch_load && !i_pick_valid && i_alloc_valid && i_alloc.write &&
       i_alloc_clear;
+  assign launch_new = o_take || o_alloc_issue;
+
+  always_comb begin
+    new_cmd.idx = o_take ? i_pick_idx : i_alloc_idx;
+    new_cmd.req = o_take ? i_pick_req : i_alloc;
+  end
+
+  always_comb begin
+    head_load      = 1'b0;
+    head_from_next = 1'b0;
+    next_load      = 1'b0;
+    if (launch_fire && next_valid_r) begin
+      head_load      = 1'b1;
+      head_from_next = 1'b1;
+      next_load      = launch_new;
+    end else if (launch_fire || !launch_valid_r) begin
+      head_load = launch_new;
+    end else begin
+      next_load = launch_new;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       launch_valid_r <= 1'b0;
-    end else if (launch_load) begin
-      launch_valid_r <= i_pick_valid || o_alloc_issue;
+      next_valid_r   <= 1'b0;
+    end else begin
+      launch_valid_r <= head_load || (launch_valid_r && !launch_fire);
+      next_valid_r   <= next_load || (next_valid_r && !launch_fire);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_take) begin
-      launch_cmd_r.idx <= i_pick_idx;
-      launch_cmd_r.req <= i_pick_req;
-    end else if (o_alloc_issue) begin
-      launch_cmd_r.idx <= i_alloc_idx;
-      launch_cmd_r.req <= i_alloc;
+    if (head_load) launch_cmd_r <= head_from_next ? next_cmd_r : new_cmd;
+    if (next_load) next_cmd_r <= new_cmd;
+  end
+
+  // Pull requests, withheld while the staging fifo has no room for the data. The pull network
+  // grants a request in the cycle after it, so the write behind the head is offered as well,
+  // and is offered first when a zero-fill head leaves without a pull.
+  assign next_pull = next_valid_r && !next_cmd_r.req.maint && credit_two;
+
+  always_comb begin
+    if (launch_skip) begin
+      o_pull_valid = next_pull;
+      o_pull_host  = next_cmd_r.req.host;
+      o_pull_slot  = next_cmd_r.req.slot;
+    end else begin
+      o_pull_valid = launch_valid_r && !launch_cmd_r.req.maint && credit_ok;
+      o_pull_host  = launch_cmd_r.req.host;
+      o_pull_slot  = launch_cmd_r.req.slot;
     end
   end
 
-  // pull request, withheld while the staging fifo has no room for the data
-  assign o_pull_valid = launch_valid_r && !launch_cmd_r.req.maint && credit_ok;
-  assign o_pull_host  = launch_cmd_r.req.host;
-  assign o_pull_slot  = launch_cmd_r.req.slot;
+  assign o_pull_next_valid = next_pull;
+  assign o_pull_next_host  = next_cmd_r.req.host;
+  assign o_pull_next_slot  = next_cmd_r.req.slot;
 
   // data returns two cycles after the grant
   always_ff @(posedge i_clk) begin
@@ -238,12 +291,18 @@ module clm_mem_port_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_pull_data_valid == (stage2_valid_r && !stage2_cmd_r.req.maint))
   else $error("clm_mem_port_wr: pull data out of step with its grant");
+  a_grant_at_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_pull_ready |-> launch_valid_r && !launch_cmd_r.req.maint && credit_ok)
+  else $error("clm_mem_port_wr: pull grant without its write at the head");
   a_pull_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_pull_valid && !i_pull_ready |=>
+                   o_pull_valid && !launch_skip && !i_pull_ready |=>
                    launch_valid_r && $stable(
       launch_cmd_r
   ));
+  a_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid_r |-> launch_valid_r);
   a_stage_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> !fifo_full)
   else $error("clm_mem_port_wr: staging fifo overflow");

@@ -303,10 +303,11 @@ module clm_mgmt_check
         endcase
       end
 
-      // the map registers its read data, so it arrives two cycles after the read
-      E_FMAP_READ: state_nxt = E_FMAP_WAIT;
-      E_FMAP_WAIT: state_nxt = E_FMAP_DATA;
-      E_FMAP_DATA: state_nxt = E_FMAP_CHECK;
+      // the map registers the read and its data, so the data arrives three cycles after the read
+      E_FMAP_READ:  state_nxt = E_FMAP_ISSUE;
+      E_FMAP_ISSUE: state_nxt = E_FMAP_WAIT;
+      E_FMAP_WAIT:  state_nxt = E_FMAP_DATA;
+      E_FMAP_DATA:  state_nxt = E_FMAP_CHECK;
 
       E_FMAP_CHECK: begin
         state_nxt = E_RESP;
@@ -364,7 +365,7 @@ module clm_mgmt_check
       E_COMMIT:       state_nxt = E_RESP;
       E_RELEASE:      state_nxt = i_op_ready ? E_RESP : E_RELEASE_PUSH;
       E_RELEASE_PUSH: if (i_op_ready) state_nxt = E_RESP;
-      E_DOWN_PUSH:    if (i_op_ready) state_nxt = E_RESP;
+      E_DOWN_PUSH:    state_nxt = E_RESP;
       E_UP_CLEAR:     state_nxt = E_RESP;
       E_WIN_START:    state_nxt = E_WIN_WAIT;
       E_WIN_WAIT:     if (!i_win_busy) state_nxt = E_RESP;

@@ -152,8 +152,8 @@ module clm_mgmt_exec
   assign dx_field = arg2[DX_W-1:0];
   assign win_index = arg0[8+:WIN_W];
 
-  // done operation
-  assign o_done_ready = (state_r == E_IDLE) && !i_comp_full && i_init_done;
+  // done operation, never offered before initialization because no operation has started
+  assign o_done_ready = (state_r == E_IDLE) && !i_comp_full;
   assign done_take = o_done_ready && i_done_valid;
   assign done_host = done_r.op.host[HOST_IDX_W-1:0];
   assign done_host_bit = MAX_HOSTS'(1) << done_r.op.host;
@@ -464,6 +464,11 @@ module clm_mgmt_exec
   assign o_engine_busy = (i_host_pending != '0) || i_done_valid;
 
 `ifndef SYNTHESIS
+  // the engine takes a host-down at once and a release while its queue has room
+  logic op_take;
+
+  assign op_take = (state_r == E_DOWN_PUSH) || i_op_ready;
+
   initial begin
     if ((1 << OWN_LOG) != OWN_ENTRIES)
       $fatal(1, "clm_mgmt_exec: OWN_ENTRIES must be a power of two");
@@ -472,9 +477,11 @@ module clm_mgmt_exec
 
   a_op_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_op_valid && !i_op_ready) |=> (o_op_valid && $stable(
+      (o_op_valid && !op_take) |=> (o_op_valid && $stable(
       o_op
   )));
+  a_done_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> i_init_done);
   a_release_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == E_RELEASE) |-> (o_op.kind != MOP_HOST_DOWN));
@@ -512,7 +519,7 @@ module clm_mgmt_exec
 
   // Cycles from taking a command or a finished operation to the next idle cycle. Cycles spent
   // waiting on the engine are left out, because the block's engine takes every operation at once.
-  localparam int CMD_CYCLES_MAX = 12;
+  localparam int CMD_CYCLES_MAX = 13;
   localparam int WIN_CYCLES_MAX = 133;
 
   int   busy_cycles_r;
@@ -523,7 +530,7 @@ module clm_mgmt_exec
       busy_cycles_r <= 1;
       window_r      <= 1'b0;
     end else begin
-      if (!o_op_valid || i_op_ready) busy_cycles_r <= busy_cycles_r + 1;
+      if (!o_op_valid || op_take) busy_cycles_r <= busy_cycles_r + 1;
       if (state_r == E_WIN_START) window_r <= 1'b1;
     end
   end

@@ -51,6 +51,7 @@ package clm_mgmt_pkg;
     E_IDLE,
     E_CHECK,
     E_FMAP_READ,
+    E_FMAP_ISSUE,
     E_FMAP_WAIT,
     E_FMAP_DATA,
     E_FMAP_CHECK,

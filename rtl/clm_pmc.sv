@@ -156,6 +156,9 @@ module clm_pmc
   logic        [  NUM_PORTS-1:0]                               pull_valid;
   logic        [  NUM_PORTS-1:0][   HOST_W-1:0]                pull_host;
   logic        [  NUM_PORTS-1:0][   SLOT_W-1:0]                pull_slot;
+  logic        [  NUM_PORTS-1:0]                               pull_next_valid;
+  logic        [  NUM_PORTS-1:0][   HOST_W-1:0]                pull_next_host;
+  logic        [  NUM_PORTS-1:0][   SLOT_W-1:0]                pull_next_slot;
   logic        [  NUM_PORTS-1:0]                               pull_ready;
   logic        [  NUM_PORTS-1:0]                               pull_data_valid;
   wline_t      [  NUM_PORTS-1:0]                               pull_data;
@@ -382,6 +385,9 @@ module clm_pmc
         .o_pull_valid     (pull_valid[p]),
         .o_pull_host      (pull_host[p]),
         .o_pull_slot      (pull_slot[p]),
+        .o_pull_next_valid(pull_next_valid[p]),
+        .o_pull_next_host (pull_next_host[p]),
+        .o_pull_next_slot (pull_next_slot[p]),
         .i_pull_ready     (pull_ready[p]),
         .i_pull_data_valid(pull_data_valid[p]),
         .i_pull_data      (pull_data[p]),
@@ -419,6 +425,9 @@ module clm_pmc
       .i_pull_valid     (pull_valid),
       .i_pull_host      (pull_host),
       .i_pull_slot      (pull_slot),
+      .i_pull_next_valid(pull_next_valid),
+      .i_pull_next_host (pull_next_host),
+      .i_pull_next_slot (pull_next_slot),
       .o_pull_ready     (pull_ready),
       .o_host_pull_valid(host_pull_valid),
       .o_host_pull_slot (host_pull_slot),
@@ -529,9 +538,10 @@ module clm_pmc
     else $error("clm_pmc: host %0d b dropped or changed before bready", h);
   end
 
-  // the engine takes every operation in the cycle it is offered, so a host-down never waits
+  // the engine takes every operation in the cycle it is offered, a host-down without a ready
   a_op_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_valid |-> op_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   op_valid && (op.kind != MOP_HOST_DOWN) |-> op_ready)
   else $error("clm_pmc: management operation held at the maintenance engine");
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check

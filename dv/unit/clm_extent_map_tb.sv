@@ -69,6 +69,14 @@ module clm_extent_map_bench
   own_entry_t  model_own        [OWN_ENTRIES];
   bit          model_epoch      [  NUM_HOSTS];
 
+  // an update reaches the map the cycle after it is offered
+  bit          stage_valid;
+  bit          stage_write;
+  bit          stage_flip;
+  int          stage_host;
+  int          stage_lx;
+  fmap_entry_t stage_entry;
+
   // expectations for the next cycle, and for the registered read data the cycle after
   bit          lk_pending       [  NUM_HOSTS];
   fmap_entry_t lk_expected      [  NUM_HOSTS];
@@ -98,6 +106,7 @@ module clm_extent_map_bench
       model_own[d] = '{state: OWN_FREE, owner: '0, sharers: '0};
     upd_pending = '{default: 1'b0};
     own_pending = '{default: 1'b0};
+    stage_valid = 1'b0;
   endtask
 
   // every check sees the values before the edge
@@ -117,7 +126,7 @@ module clm_extent_map_bench
       end
 
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        expected_ready[h] = init_done && !(upd_valid && upd_host == HOST_W'(h));
+        expected_ready[h] = init_done && !(stage_valid && stage_host == h);
         checks++;
         if (lk_ready[h] !== expected_ready[h]) begin
           fail($sformatf("host %0d lk_ready %0d, expected %0d", h, lk_ready[h], expected_ready[h]));
@@ -163,15 +172,22 @@ module clm_extent_map_bench
           lk_epoch_expected[h] = model_epoch[h];
         end
       end
-      upd_pending[0] = upd_valid && !upd_write;
-      if (upd_pending[0]) upd_expected[0] = model_fmap[int'(upd_host)][int'(upd_lx)];
+      upd_pending[0] = stage_valid && !stage_write;
+      if (upd_pending[0]) upd_expected[0] = model_fmap[stage_host][stage_lx];
       own_pending[0] = own_valid && !own_write;
       if (own_pending[0]) own_expected[0] = model_own[int'(own_dx)];
-      if (upd_valid && upd_write) begin
-        model_fmap[int'(upd_host)][int'(upd_lx)] = upd_entry;
-        if (upd_flip) model_epoch[int'(upd_host)] = !model_epoch[int'(upd_host)];
+      if (stage_valid && stage_write) begin
+        model_fmap[stage_host][stage_lx] = stage_entry;
+        if (stage_flip) model_epoch[stage_host] = !model_epoch[stage_host];
       end
       if (own_valid && own_write) model_own[int'(own_dx)] = own_wdata;
+
+      stage_valid = upd_valid;
+      stage_write = upd_write;
+      stage_flip  = upd_flip;
+      stage_host  = int'(upd_host);
+      stage_lx    = int'(upd_lx);
+      stage_entry = upd_entry;
     end
   end
 
@@ -256,7 +272,8 @@ module clm_extent_map_bench
     @(negedge clk);
   endtask
 
-  // updates on one host's map every cycle, while the others look up every cycle
+  // Updates on one host's map every cycle, while every host looks up every cycle. The busy host
+  // takes only the lookup of the first cycle, before the first update reaches its map.
   task automatic updates_on_one_host(int busy_host, int cycles);
     for (int h = 0; h < NUM_HOSTS; h++) issued[h] = 0;
     for (int c = 0; c < cycles; c++) begin
@@ -268,7 +285,7 @@ module clm_extent_map_bench
     quiet();
     @(negedge clk);
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (issued[h] != ((h == busy_host) ? 0 : cycles)) begin
+      if (issued[h] != ((h == busy_host) ? 1 : cycles)) begin
         fail($sformatf("host %0d issued %0d lookups in %0d cycles", h, issued[h], cycles));
       end
     end
@@ -285,24 +302,25 @@ module clm_extent_map_bench
     update(1'b1, 1'b0, host, lx, old_entry);
     @(negedge clk);
     quiet();
-    @(negedge clk);
+    repeat (2) @(negedge clk);
     old_epoch = epoch[host];
 
+    // the map still takes a lookup in the cycle the cut-off is offered
+    update(1'b1, 1'b1, host, lx, new_entry);
     lk_valid[host] = 1'b1;
     lk_lx[host] = LX_W'(lx);
     @(posedge clk);
-    if (!lk_ready[host]) fail("lookup before the cut-off not taken");
+    if (!lk_ready[host]) fail("lookup in the cycle the cut-off is offered not taken");
     @(negedge clk);
-    update(1'b1, 1'b1, host, lx, new_entry);
+    quiet();
+    lk_valid[host] = 1'b1;
+    lk_lx[host] = LX_W'(lx);
     @(posedge clk);
     if (lk_ready[host]) fail("lookup taken in the cut-off cycle");
     if (lk_entry[host] !== old_entry || lk_epoch[host] !== old_epoch) begin
       fail("lookup before the cut-off did not see the old entry and epoch");
     end
     @(negedge clk);
-    quiet();
-    lk_valid[host] = 1'b1;
-    lk_lx[host] = LX_W'(lx);
     if (epoch[host] !== !old_epoch) fail("epoch did not flip with the cut-off");
     @(posedge clk);
     if (!lk_ready[host]) fail("lookup after the cut-off not taken");

@@ -71,6 +71,7 @@ module clm_maint_props_tb;
     op.kind = (kind_pick < 80) ? MOP_RELEASE_SHARER :
         (kind_pick < 90) ? MOP_RELEASE_OWNER : MOP_HOST_DOWN;
     op.host = HOST_W'($urandom_range(NUM_HOSTS - 1));
+    if ((op.kind == MOP_HOST_DOWN) && u_props.down_open_r[op.host]) op_valid = 1'b0;
     mark = ($urandom_range(1) == 0);
     done_ready = ($urandom_range(99) < 70);
     for (int h = 0; h < NUM_HOSTS; h++) begin

@@ -83,6 +83,7 @@ module clm_maint_tb;
     longint  accepted;
     longint  evidence;
     longint  busy_until;
+    longint  host_busy_until;
     longint  head_since;
   } plan_t;
 
@@ -235,15 +236,9 @@ module clm_maint_tb;
     end
     if (done_valid && done_ready) done_seen = 1'b0;
 
-    // operation handshake
-    if (op_valid) begin
-      if (op.kind == MOP_HOST_DOWN) begin
-        if (op_ready != !down_pending_of(int'(op.host))) fail("host-down ready wrong");
-      end else begin
-        if (op_ready != (release_count() < MOP_QUEUE)) fail("release ready wrong");
-        if (!op_ready) full_seen = 1'b1;
-      end
-    end
+    // operation handshake, a ready for a release whatever is offered
+    if (op_ready != (release_count() < MOP_QUEUE)) fail("operation ready wrong");
+    if (op_valid && op.kind != MOP_HOST_DOWN && !op_ready) full_seen = 1'b1;
 
     // pending views
     for (int h = 0; h < H; h++) begin
@@ -337,12 +332,14 @@ module clm_maint_tb;
     return longint'(pending[idx].error_pass2[p]) == index;
   endfunction
 
-  // the busy inputs may be sampled from the cycle after acceptance, and the result shows a
-  // cycle after the sample
+  // The busy inputs may be sampled from the cycle after acceptance, and the result shows a
+  // cycle after the sample. The engine registers the host ports' busy bits, so it samples them
+  // a cycle late.
   function automatic longint earliest_pass(input plan_t plan);
     longint sample;
     sample = plan.accepted + 1;
     if (plan.busy_until + 1 > sample) sample = plan.busy_until + 1;
+    if (plan.host_busy_until + 2 > sample) sample = plan.host_busy_until + 2;
     return sample + 1;
   endfunction
 
@@ -363,13 +360,14 @@ module clm_maint_tb;
     plan_t plan;
     int h;
     int e;
-    if (!(op_valid && op_ready)) return;
+    if (!op_valid || (op.kind != MOP_HOST_DOWN && !op_ready)) return;
     plan = send_queue.pop_front();
     plan.accepted = now;
     plan.evidence = 0;
     plan.head_since = 0;
     h = int'(plan.op.host);
     plan.busy_until = now + longint'(plan.host_until);
+    plan.host_busy_until = plan.busy_until;
     for (int p = 0; p < P; p++) begin
       if (now + longint'(plan.port_until[p]) > plan.busy_until) begin
         plan.busy_until = now + longint'(plan.port_until[p]);
@@ -390,17 +388,20 @@ module clm_maint_tb;
     if (plan.op.kind == MOP_HOST_DOWN) begin
       for (int k = 0; k < 2; k++) begin
         if (host_until[h][k] > plan.busy_until) plan.busy_until = host_until[h][k];
+        if (host_until[h][k] > plan.host_busy_until) plan.host_busy_until = host_until[h][k];
         for (int p = 0; p < P; p++) begin
           if (port_until[p][h][k] > plan.busy_until) plan.busy_until = port_until[p][h][k];
         end
       end
     end
     plan.busy_until = plan.busy_until - 1;
+    plan.host_busy_until = plan.host_busy_until - 1;
     pending.push_back(plan);
   endtask
 
   task automatic drive();
     longint next;
+    bit     offer;
     next = now + 1;
     for (int h = 0; h < H; h++) begin
       for (int e = 0; e < 2; e++) begin
@@ -410,7 +411,14 @@ module clm_maint_tb;
         end
       end
     end
-    if (send_queue.size() != 0 && $urandom_range(3, 0) != 0) begin
+    offer = (send_queue.size() != 0) && ($urandom_range(3, 0) != 0);
+    // management offers no host-down for a host already going down
+    if (offer && (send_queue[0].op.kind == MOP_HOST_DOWN) && down_pending_of(
+            int'(send_queue[0].op.host)
+        )) begin
+      offer = 1'b0;
+    end
+    if (offer) begin
       op_valid <= 1'b1;
       op <= send_queue[0].op;
     end else begin

@@ -168,6 +168,7 @@ module clm_mgmt_bench
   fmap_entry_t                              upd_entry;
   fmap_entry_t                              upd_rdata;
   fmap_entry_t                              upd_rdata_stage;
+  fmap_entry_t                              upd_rdata_late;
   logic                                     own_valid;
   logic                                     own_write;
   logic        [     DX_W-1:0]              own_dx;
@@ -177,6 +178,7 @@ module clm_mgmt_bench
   logic                                     op_valid;
   mop_t                                     op;
   logic                                     op_ready;
+  logic                                     op_take;
   logic                                     done_valid;
   mop_done_t                                done;
   logic                                     done_ready;
@@ -299,9 +301,10 @@ module clm_mgmt_bench
   logic         [NUM_HOSTS-1:0] restart_prev;
   int                           restarts_seen         [  NUM_HOSTS];
 
-  assign op_ready = (op.kind == MOP_HOST_DOWN) ||
-                    ((engine_release_count < ENGINE_QUEUE) &&
-                     (!op_valid || (engine_valid_cycles >= engine_hold_cycles)));
+  // the engine's ready is room for a release, whatever is offered; a host-down is taken at once
+  assign op_ready = (engine_release_count < ENGINE_QUEUE) &&
+                    (!op_valid || (engine_valid_cycles >= engine_hold_cycles));
+  assign op_take = op_valid && ((op.kind == MOP_HOST_DOWN) || op_ready);
 
   function automatic bit is_release(input mop_t o);
     return (o.kind == MOP_RELEASE_OWNER) || (o.kind == MOP_RELEASE_SHARER);
@@ -347,15 +350,19 @@ module clm_mgmt_bench
     end else begin
       em_cleared = 1'b0;
 
+      // the done handshake does not wait for initialization, which no operation can precede
+      if (!init_done && !done_ready) fail("done ready held low during initialization");
+
       // initialization
       if (!init_done) begin
         if (init_count >= init_delay) init_done <= 1'b1;
         init_count++;
       end
 
-      // forward map port, read data two cycles after the read and random otherwise
+      // forward map port, read data three cycles after the read and random otherwise
       upd_rdata_stage <= fmap_entry_t'(FMAP_ENTRY_W'($urandom));
-      upd_rdata <= upd_rdata_stage;
+      upd_rdata_late <= upd_rdata_stage;
+      upd_rdata <= upd_rdata_late;
       if (upd_valid) begin
         if (!init_done) fail("forward map access before initialization");
         if ((int'(upd_host) >= NUM_HOSTS) || (int'(upd_lx) >= FMAP_ENTRIES)) begin
@@ -394,10 +401,10 @@ module clm_mgmt_bench
       if (op_stall_prev && (!op_valid || (op != op_prev))) begin
         fail("operation valid dropped or changed before ready");
       end
-      op_stall_prev = op_valid && !op_ready;
+      op_stall_prev = op_valid && !op_take;
       op_prev = op;
 
-      if (op_valid && op_ready) begin
+      if (op_take) begin
         model_op_t  expected;
         engine_op_t entry;
         bit         used     [MOP_QUEUE];
@@ -462,7 +469,7 @@ module clm_mgmt_bench
         engine_ops.push_back(entry);
       end
 
-      if (op_valid && !op_ready) engine_valid_cycles++;
+      if (op_valid && !op_take) engine_valid_cycles++;
       else engine_valid_cycles = 0;
 
       // finished operations
