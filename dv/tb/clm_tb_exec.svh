@@ -151,24 +151,24 @@ class clm_tb_exec;
       OP_ADD_EXTENT, OP_SHARE_EXTENT, OP_RELEASE_EXTENT: begin
         case (c.status)
           ST_BAD_ARG: ;
-          ST_BUSY: if (c.opcode == OP_RELEASE_EXTENT) hi = 11;
+          ST_BUSY: if (c.opcode == OP_RELEASE_EXTENT) hi = 12;
           ST_NOT_MAPPED: begin
-            lo = 7;
-            hi = 7;
+            lo = 8;
+            hi = 8;
           end
           ST_ALREADY: begin
-            lo = 7;
-            hi = (c.opcode == OP_SHARE_EXTENT) ? 11 : 7;
+            lo = 8;
+            hi = (c.opcode == OP_SHARE_EXTENT) ? 12 : 8;
           end
           ST_NOT_FREE, ST_NOT_OWNED, ST_HAS_SHARERS: begin
-            lo = 11;
-            hi = 11;
-          end
-          ST_OK: begin
             lo = 12;
             hi = 12;
           end
-          default: hi = 12;
+          ST_OK: begin
+            lo = 13;
+            hi = 13;
+          end
+          default: hi = 13;
         endcase
       end
       OP_SET_WINDOW: begin

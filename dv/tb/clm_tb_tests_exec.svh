@@ -110,7 +110,7 @@ class clm_tb_test_exec_cycles extends clm_tb_test_host_down_cycles;
     step(OP_READ_LOG, 0, 0, 0, 0, ST_OK);
     step(OP_HOST_DOWN, h, 0, 0, 0, ST_OK);
     settle_steps("rows");
-    take = entries[0].t_lo + 133 + 7 + 11 + 4 + 4;
+    take = entries[0].t_lo + 133 + 8 + 12 + 4 + 4;
     check_stop(h, entries[5], take, take, "rows");
     env.host[c].restart();
     host_back(5);
@@ -155,7 +155,7 @@ class clm_tb_test_exec_cycles extends clm_tb_test_host_down_cycles;
     step(OP_ADD_EXTENT, (1 << 8) | g, 0, dx, 0, ST_NOT_FREE);
     step(OP_HOST_DOWN, h, 0, 0, 0, ST_OK);
     settle_steps("behind a finished operation");
-    take = entries[0].t_lo + 133 + 4 + 7 + 11;
+    take = entries[0].t_lo + 133 + 4 + 8 + 12;
     check_stop(h, entries[4], take, take + 3, "behind a finished operation");
     check(entries[4].t_hi == take + 3, $sformatf(
           "behind a finished operation: HOST_DOWN is taken by cycle %0d at the latest, the table gives %0d",

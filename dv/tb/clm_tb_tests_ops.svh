@@ -1801,7 +1801,7 @@ class clm_tb_test_host_down_cycles extends clm_tb_ops_base;
     finish_down(h, tag);
   endtask
 
-  // SET_WINDOW, SET_QOS and ADD_EXTENT queued ahead of HOST_DOWN, 73, 3 and 12 cycles
+  // SET_WINDOW, SET_QOS and ADD_EXTENT queued ahead of HOST_DOWN, 73, 3 and 13 cycles
   task automatic down_queued(int h, int g, int dx);
     clm_tb_cmd_t cmds[4];
     clm_tb_exec_cmd entries[4];
@@ -1814,7 +1814,7 @@ class clm_tb_test_host_down_cycles extends clm_tb_ops_base;
     push_only(OP_ADD_EXTENT, (1 << 8) | g, 0, dx, 0, cmds[2], tags[2], times[2], entries[2]);
     push_only(OP_HOST_DOWN, h, 0, 0, 0, cmds[3], tags[3], times[3], entries[3]);
     foreach (cmds[i]) settle_ok(cmds[i], tags[i], times[i]);
-    expected = entries[0].t_write + 1 + 73 + 3 + 12;
+    expected = entries[0].t_write + 1 + 73 + 3 + 13;
     check(entries[0].exact() && entries[0].t_lo == entries[0].t_write + 1,
           "SET_WINDOW with the executor idle is not taken in the cycle after its CMD write");
     check(entries[3].exact() && entries[3].t_lo == expected, $sformatf(

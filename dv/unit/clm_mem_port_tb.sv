@@ -59,6 +59,9 @@ module clm_mem_port_tb;
   logic                                     o_pull_valid;
   logic      [   HOST_W-1:0]                o_pull_host;
   logic      [   SLOT_W-1:0]                o_pull_slot;
+  logic                                     o_pull_next_valid;
+  logic      [   HOST_W-1:0]                o_pull_next_host;
+  logic      [   SLOT_W-1:0]                o_pull_next_slot;
   logic                                     i_pull_ready;
   logic                                     i_pull_data_valid;
   wline_t                                   i_pull_data;
@@ -120,6 +123,9 @@ module clm_mem_port_tb;
       .o_pull_valid     (o_pull_valid),
       .o_pull_host      (o_pull_host),
       .o_pull_slot      (o_pull_slot),
+      .o_pull_next_valid(o_pull_next_valid),
+      .o_pull_next_host (o_pull_next_host),
+      .o_pull_next_slot (o_pull_next_slot),
       .i_pull_ready     (i_pull_ready),
       .i_pull_data_valid(i_pull_data_valid),
       .i_pull_data      (i_pull_data),
@@ -181,6 +187,11 @@ module clm_mem_port_tb;
   int pull_pipe_host[2];
   int pull_pipe_slot[2];
 
+  // pull network model, which grants from a register a cycle after the request
+  bit pull_grant_r;
+  int pull_grant_host_r;
+  int pull_grant_slot_r;
+
   // expected notices, in order
   wack_t expect_wack[$];
   bit expect_zero[$];
@@ -239,6 +250,7 @@ module clm_mem_port_tb;
   int outstanding_reads;
   int outstanding_writes;
   longint r_beats;
+  longint w_beats;
   longint measure_cycles;
   bit measuring;
   longint ar_cycle_seen;
@@ -519,6 +531,10 @@ module clm_mem_port_tb;
     bit aw_fire;
     bit w_fire;
     bit pull_fire;
+    bit pull_cand_valid;
+    int pull_cand_host;
+    int pull_cand_slot;
+    bit pull_grant;
     bit gnt;
     int gnt_host;
     mem_access_t acc;
@@ -531,7 +547,7 @@ module clm_mem_port_tb;
     check_notices();
     i_rst_n = !reset_req;
     if (check_quiet) begin
-      if (o_arvalid || o_awvalid || o_wvalid || o_pull_valid) begin
+      if (o_arvalid || o_awvalid || o_wvalid || o_pull_valid || o_pull_next_valid) begin
         fail("request driven while the port holds no line");
       end
       if ((o_ret_req != '0) || (o_free != TRK_CNT_W'(ENTRIES)) || (o_occ != '0) || (o_busy != '0))
@@ -618,20 +634,34 @@ module clm_mem_port_tb;
     i_ret_gnt_valid = gnt;
     i_ret_gnt_host = HOST_W'(gnt_host);
 
-    // pull grant
-    i_pull_ready = o_pull_valid && ($urandom_range(99) < pull_pct);
+    // the grant of last cycle's request, and a grant for the request offered now: the write
+    // behind the head while the head takes its grant
+    i_pull_ready = pull_grant_r;
     #1;
+    pull_cand_valid = pull_grant_r ? o_pull_next_valid : o_pull_valid;
+    pull_cand_host  = int'(pull_grant_r ? o_pull_next_host : o_pull_host);
+    pull_cand_slot  = int'(pull_grant_r ? o_pull_next_slot : o_pull_slot);
+    pull_grant      = i_rst_n && pull_cand_valid && ($urandom_range(99) < pull_pct);
 
-    ar_fire = o_arvalid && i_arready;
-    aw_fire = o_awvalid && i_awready;
-    w_fire = o_wvalid && i_wready;
-    pull_fire = o_pull_valid && i_pull_ready;
+    ar_fire         = o_arvalid && i_arready;
+    aw_fire         = o_awvalid && i_awready;
+    w_fire          = o_wvalid && i_wready;
+    pull_fire       = i_rst_n && i_pull_ready;
+    if (pull_fire && (!o_pull_valid || (int'(o_pull_host) != pull_grant_host_r) ||
+                      (int'(o_pull_slot) != pull_grant_slot_r))) begin
+      fail($sformatf(
+           "grant for host %0d slot %0d found another request at the head",
+           pull_grant_host_r,
+           pull_grant_slot_r
+           ));
+    end
 
     @(posedge i_clk);
     cycle++;
     if (measuring) begin
       measure_cycles++;
       if (i_rvalid) r_beats++;
+      if (w_fire) w_beats++;
     end
 
     // r and b handshakes
@@ -766,11 +796,15 @@ module clm_mem_port_tb;
     pull_pipe_host[1]  = pull_pipe_host[0];
     pull_pipe_slot[1]  = pull_pipe_slot[0];
     pull_pipe_valid[0] = pull_fire;
-    pull_pipe_host[0]  = int'(o_pull_host);
-    pull_pipe_slot[0]  = int'(o_pull_slot);
-    if (pull_fire && !wr_slot_busy[o_pull_host][o_pull_slot]) begin
-      fail($sformatf("pull of host %0d slot %0d that holds no write", o_pull_host, o_pull_slot));
+    pull_pipe_host[0]  = pull_grant_host_r;
+    pull_pipe_slot[0]  = pull_grant_slot_r;
+    if (pull_fire && !wr_slot_busy[pull_grant_host_r][pull_grant_slot_r]) begin
+      fail($sformatf(
+           "pull of host %0d slot %0d that holds no write", pull_grant_host_r, pull_grant_slot_r));
     end
+    pull_grant_r = pull_grant;
+    pull_grant_host_r = pull_cand_host;
+    pull_grant_slot_r = pull_cand_slot;
 
     ret_expected = gnt;
     ret_expect_host = gnt_host;
@@ -850,6 +884,7 @@ module clm_mem_port_tb;
     outstanding_reads  = 0;
     outstanding_writes = 0;
     for (int i = 0; i < 2; i++) pull_pipe_valid[i] = 1'b0;
+    pull_grant_r = 1'b0;
     ret_expected = 1'b0;
     $display("block reset at cycle %0d with %0d reads and %0d writes at memory", cycle,
              mem_reads.size(), mem_writes.size());
@@ -901,7 +936,7 @@ module clm_mem_port_tb;
     allocate_on = 1'b0;
     repeat (FIXED_LATENCY + 10) step();
     $display("idle write: alloc cycle %0d, aw taken %0d", start, aw_cycle_seen);
-    if (aw_cycle_seen - start != 3) fail("idle write: aw not valid three cycles after admission");
+    if (aw_cycle_seen - start != 4) fail("idle write: aw not valid four cycles after admission");
   endtask
 
   // cycle watchdog
@@ -938,11 +973,13 @@ module clm_mem_port_tb;
     outstanding_reads = 0;
     outstanding_writes = 0;
     r_beats = 0;
+    w_beats = 0;
     measure_cycles = 0;
     measuring = 1'b0;
     ret_expected = 1'b0;
     ret_expect_host = 0;
     for (int i = 0; i < 2; i++) pull_pipe_valid[i] = 1'b0;
+    pull_grant_r = 1'b0;
     for (int i = 0; i < ENTRIES; i++) id_busy[i] = 1'b0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       for (int s = 0; s < slot_count; s++) begin
@@ -1011,6 +1048,18 @@ module clm_mem_port_tb;
     $display("read throughput: r data on %0d of %0d cycles (%0.1f%%)", r_beats, measure_cycles,
              100.0 * ratio);
     if (ratio < 0.90) fail("read throughput below 90%");
+
+    // throughput: random writes with some zero-fill, no backpressure, every pull granted
+    set_phase(0, 100, 100, 10, 100, 100, 100, 0, FIXED_LATENCY, FIXED_LATENCY);
+    repeat (500) step();
+    measure_cycles = 0;
+    measuring = 1'b1;
+    repeat (10000) step();
+    measuring = 1'b0;
+    ratio = real'(w_beats) / real'(measure_cycles);
+    $display("write throughput: w data on %0d of %0d cycles (%0.1f%%)", w_beats, measure_cycles,
+             100.0 * ratio);
+    if (ratio < 0.90) fail("write throughput below 90%");
 
     // writes only, with W and AW taken in either order
     set_phase(64, 100, 100, 10, 50, 80, 90, 10, 1, 40);
