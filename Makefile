@@ -39,6 +39,7 @@ coverage: test
 
 elab: $(ELAB_BUILDS)
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/ready_paths.log -s scripts/ready_paths.ys && echo "elab: no path from an AR, AW or W payload input to ARREADY or AWREADY"
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/unit_paths.log -s scripts/unit_paths.ys && echo "elab: no path from a unit input to the pull, lookup, operation and done handshake outputs"
 
 $(ELAB_BUILDS): elab-%:
 	@mkdir -p $(BUILD)/elab
