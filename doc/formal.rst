@@ -173,17 +173,18 @@ Properties
        to other requesters.
    * - ``clm_extent_map``
      - ``epoch``
-     - ``o_epoch`` of a host flips exactly at the end of a cycle with a flip
-       write to that host.
+     - ``o_epoch`` of a host flips exactly at the end of the cycle after a
+       flip write to that host is offered, the cycle in which the write
+       reaches the map.
    * -
      - ``lookup_epoch``, ``lookup_entry``
      - A lookup returns the epoch in force in its issue cycle and the watched
-       entry as last written, so a lookup before a flip write returns the old
-       entry and epoch and every later lookup the new ones.
+       entry as last written, so a lookup before a flip write reaches the map
+       returns the old entry and epoch and every later lookup the new ones.
    * -
      - ``lookup_ready``
-     - A host's lookup is refused only before initialization and in a cycle
-       in which the update port takes that host.
+     - A host's lookup is refused only before initialization and in the
+       cycle after the update port is offered an update of that host.
    * -
      - ``update_read``, ``own_read``
      - Update port and ownership port reads return the watched entries as
@@ -208,8 +209,8 @@ Properties
    * - ``clm_maint``
      - ``fence_done``
      - A watched release completes only after a cycle, with no older release
-       left, in which its host's pending count and the tracker count of every
-       port were zero for its old epoch.
+       left, in which its host's pending count of the cycle before and the
+       tracker count of every port were zero for its old epoch.
    * -
      - ``done_op``
      - Releases complete in the order accepted, and the watched one completes
@@ -236,6 +237,11 @@ over the line is an argument, not one proved property.
 The fence properties hold for any behavior of the busy inputs. They do not
 rely on an old-epoch count staying at zero once it has reached it, which the
 rest of the design ensures (no new line takes an old epoch after the flip).
+The engine registers the host ports' pending counts, so ``fence_done`` reads
+them a cycle late, as the engine does. A line moves from its host's count to a
+tracker count in one cycle, so the late copy overlaps the tracker count. The
+wrapper offers no HOST_DOWN for a host whose earlier HOST_DOWN has not yet
+completed, as management ensures.
 
 Zero-fill passes
 ----------------
@@ -378,14 +384,14 @@ not for its value in cycle 5.
      - 0 to 2 s
    * - ``clm_extent_map tiny``
      - 2 hosts, 4 forward map and 4 ownership entries
-     - proved, induction depth 3
-     - 6 s
-     - 1 s
+     - proved, induction depth 4
+     - 4 s
+     - 2 s
    * - ``clm_extent_map small``, ``large``
      - the small and large builds
-     - proved, induction depth 3
-     - 11 s and 46 s
-     - 1 s and 6 s
+     - proved, induction depth 4
+     - 8 s and 16 s
+     - 3 s and 12 s
    * - ``clm_port_arb small``
      - 4 hosts
      - proved, induction depth 2
@@ -399,19 +405,19 @@ not for its value in cycle 5.
    * - ``clm_maint small``
      - 4 hosts, 2 ports (the small build), any extent size
      - proved, induction depth 10
-     - 44 s
-     - 10 s
+     - 35 s
+     - 16 s
    * - ``clm_maint large``
      - 16 hosts, 8 ports (the large build), any extent size
      - proved, induction depth 4
-     - 190 s
-     - 27 s
+     - 77 s
+     - 36 s
    * - ``clm_maint_fill small``
      - 4 hosts, 2 ports (the small build), any extent size, watched port
        and line
      - proved, induction depth 6
-     - 42 s
-     - 34 s
+     - 108 s
+     - 64 s
 
 The run shared the machine with synthesis and layout jobs (a load average of
 about 30 on 8 cores) and took 918 s of wall-clock time, over the budget of
@@ -422,9 +428,10 @@ measured. The return crossbar's bound of 6 cycles is tight at 4 hosts and 2
 ports, because a bounded run with ``WAIT_BOUND`` 5 finds a request that waits
 6 cycles.
 
-The row for ``clm_maint_fill small`` is from a run of ``formal/run.sh``, the
-script of ``make formal``, with the jobs ``clm_maint_fill`` and ``clm_maint``
-only, one task at a time, on a machine shared with layout jobs.
+The rows for ``clm_extent_map``, ``clm_maint`` and ``clm_maint_fill`` are from
+runs of ``formal/run.sh``, the script of ``make formal``, with the job
+``clm_extent_map`` alone and then the jobs ``clm_maint`` and ``clm_maint_fill``
+alone, three tasks at a time, on a machine shared with other jobs.
 
 The jobs below were run by ``make formal-deep`` with the same wrappers and
 assumptions, two tasks at a time, on the tracker of commit de79cd7, on a

@@ -749,13 +749,13 @@ is in the response FIFO from that cycle.
    * - ADD_EXTENT, SHARE_EXTENT or RELEASE_EXTENT answered from the forward
        map entry (ALREADY for a valid entry, NOT_MAPPED, BUSY for the dx of a
        release)
-     - 7
+     - 8
    * - ADD_EXTENT, SHARE_EXTENT or RELEASE_EXTENT answered from the ownership
        entry (NOT_FREE, NOT_OWNED, ALREADY, HAS_SHARERS, BUSY for a full
        engine queue)
-     - 11
-   * - ADD_EXTENT, SHARE_EXTENT or RELEASE_EXTENT with OK
      - 12
+   * - ADD_EXTENT, SHARE_EXTENT or RELEASE_EXTENT with OK
+     - 13
    * - SET_WINDOW with OK
      - 21, plus 4 for each enabled window among windows 0 to 6 of the host
        with ways 1, 2, 4, 8 or 16 and 16 for each with ways 3, 6 or 12, counted

@@ -404,15 +404,15 @@ examples of the interface specification and needs no design.
        A is the access phase of its CMD write, and the response level must be
        0 and then 1. HOST_DOWN is then queued behind SET_WINDOW of another
        host that leaves three windows of ways 3 and one of ways 1 (73 cycles),
-       SET_QOS (3) and ADD_EXTENT (12), and must be taken in cycle
-       A + 1 + 88, where A is the access phase of the CMD write of SET_WINDOW.
+       SET_QOS (3) and ADD_EXTENT (13), and must be taken in cycle
+       A + 1 + 89, where A is the access phase of the CMD write of SET_WINDOW.
        The port of the idle host must stop in exactly cycle T + 2 each time.
    * - ``exec_cycles``
      - HOST_DOWN of an idle host that keeps its link is queued behind
        SET_WINDOW of another host that leaves seven windows of ways 3 (133
-       cycles), RELEASE_EXTENT answered NOT_MAPPED (7), ADD_EXTENT answered
-       NOT_FREE (11), and HOST_UP of a third host and READ_LOG, both answered
-       OK (4 each). It must be taken in cycle A + 1 + 159, where A is the
+       cycles), RELEASE_EXTENT answered NOT_MAPPED (8), ADD_EXTENT answered
+       NOT_FREE (12), and HOST_UP of a third host and READ_LOG, both answered
+       OK (4 each). It must be taken in cycle A + 1 + 161, where A is the
        access phase of the CMD write of SET_WINDOW. HOST_DOWN then waits
        behind eight unread responses and must be taken in cycle P + 1, where P
        is the access phase of the RESP_POP write of the first. Last, HOST_DOWN
