@@ -96,16 +96,18 @@ follows.
      - Arbitration, tracker allocation and hazard lookup. The line moves from
        the host-port count to the tracker count in this cycle.
    * - 8
-     - AR valid for a read. A write pulls its data in cycles 8 and 9.
-   * - 10
+     - AR valid for a read. A write waits for its pull grant, which comes
+       from a register, and pulls its data in cycles 9 and 10.
+   * - 11
      - AW and W valid for a write.
 
 A read completes at memory in the cycle of its R handshake, its data is
 written to the read buffer in the next cycle, and the return crossbar
 delivers it one cycle later, when the entry is freed. A write completes at
 memory and is freed in the cycle of its B handshake. A RELEASE_EXTENT
-accepted in cycle c writes the cut-off and flips the epoch in cycle c+1, and
-the fence is sampled from cycle c+2 on. Maintenance wins the arbiter, and a
+accepted in cycle c writes the cut-off and flips the epoch in cycle c+1. From
+cycle c+2 on the fence samples the host's count of the cycle before, which the
+engine registers, and the tracker count of its own cycle. Maintenance wins the arbiter, and a
 fencing host's old-epoch head ranks just behind it. Zero-fill writes take
 the write timing above.
 
@@ -131,13 +133,17 @@ Results
      - 93 s
      - no error, 6 cover points reached
    * - clm_pipe
-     - 201,679
-     - 82 s
+     - 331,522
+     - 538 s
      - no error, 4 cover points reached
 
 The figures are from ``make model`` on an 8-core machine that was also
-running other jobs. Restricted to two cores, the same runs took 111 s and
-80 s, because the verifiers gain little from more threads at these sizes.
+running other jobs, except the row of clm_pipe. Its ``make model`` run
+explored the state space in about a minute and was stopped by the five-minute
+limit of ``model/run.sh`` while it checked liveness, so the row is from the
+same compiled model run again without the limit under ``nice -n 10``. Most of
+its time is the liveness check, which grew with the registered pull grant and
+the engine's registered copy of the host's counts.
 
 The cover points show that the interesting cases are reached. Among them, a
 request that read a valid entry before the cut-off waits in the check stage

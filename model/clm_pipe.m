@@ -45,6 +45,7 @@ type
   phase_t: enum {
     PH_FREE,
     PH_WAIT,
+    PH_GRANT,
     PH_PULL1,
     PH_PULL2,
     PH_ISSUE,
@@ -78,6 +79,7 @@ type
     old_epoch: epoch_t;
     fill_request: boolean;
     released: boolean;
+    pending_seen: array[epoch_t] of count_t;
   end;
 
   dx_state_t: enum { DX_OWNED, DX_RELEASING, DX_FREE };
@@ -174,8 +176,9 @@ end;
 
 function unperformed(e: entry_t): boolean;
 begin
-  return st.entry[e].phase = PH_WAIT | st.entry[e].phase = PH_PULL1
-    | st.entry[e].phase = PH_PULL2 | st.entry[e].phase = PH_ISSUE;
+  return st.entry[e].phase = PH_WAIT | st.entry[e].phase = PH_GRANT
+    | st.entry[e].phase = PH_PULL1 | st.entry[e].phase = PH_PULL2
+    | st.entry[e].phase = PH_ISSUE;
 end;
 
 procedure clear_request(var r: request_r);
@@ -202,7 +205,7 @@ end;
 
 function start_phase(op: op_t): phase_t;
 begin
-  return op = OP_WRITE ? PH_PULL1 : PH_ISSUE;
+  return op = OP_WRITE ? PH_GRANT : PH_ISSUE;
 end;
 
 procedure check_release_complete();
@@ -252,6 +255,9 @@ begin
   st.dram.line := 0;
   st.engine.phase := ENG_IDLE;
   st.engine.released := false;
+  for x: epoch_t do
+    st.engine.pending_seen[x] := 0;
+  end;
   st.dx := DX_OWNED;
   st.ghost.latest := 0;
   st.ghost.stale := false;
@@ -345,6 +351,8 @@ ruleset in0: input_t; in1: input_t; stall: boolean; ready: boolean; respond: boo
             n.phase := start_phase(n.op);
             undefine n.pred;
           end;
+        case PH_GRANT:
+          n.phase := PH_PULL1;
         case PH_PULL1:
           n.phase := PH_PULL2;
         case PH_PULL2:
@@ -490,7 +498,10 @@ ruleset in0: input_t; in1: input_t; stall: boolean; ready: boolean; respond: boo
       st.host[1].issued := st.host[1].issued + 1;
     end;
 
-    -- maintenance engine and commands
+    -- maintenance engine and commands, the engine sees the host's counts a cycle late
+    for x: epoch_t do
+      st.engine.pending_seen[x] := cur.host[RELEASER].pending[x];
+    end;
     switch cur.engine.phase
     case ENG_CUTOFF:
       st.host[RELEASER].map := PERM_NONE;
@@ -498,7 +509,7 @@ ruleset in0: input_t; in1: input_t; stall: boolean; ready: boolean; respond: boo
       st.host[RELEASER].epoch := 1 - cur.host[RELEASER].epoch;
       st.engine.phase := ENG_FENCE;
     case ENG_FENCE:
-      if cur.host[RELEASER].pending[cur.engine.old_epoch] = 0
+      if cur.engine.pending_seen[cur.engine.old_epoch] = 0
          & cur.host[RELEASER].occupancy[cur.engine.old_epoch] = 0 then
         if cur.shared then
           check_release_complete();
