@@ -80,7 +80,8 @@ module clm_mem_port_wr
   logic                       head_from_next;
   logic                       next_load;
   logic                       next_pull;
-  logic     [STAGE_CNT_W-1:0] stage_used;
+  logic     [STAGE_CNT_W-1:0] stage_used_r;
+  logic     [STAGE_CNT_W-1:0] stage_used_nxt;
   logic                       credit_ok;
   logic                       credit_two;
 
@@ -116,10 +117,21 @@ module clm_mem_port_wr
   wack_t                      wack_r;
   logic     [  TRK_IDX_W-1:0] wack_idx_r;
 
-  // staging room for the head, and for the write behind it once the head has left
-  assign stage_used = fifo_count + STAGE_CNT_W'(stage1_valid_r) + STAGE_CNT_W'(stage2_valid_r);
-  assign credit_ok = stage_used < STAGE_CNT_W'(STAGE_DEPTH);
-  assign credit_two = stage_used < STAGE_CNT_W'(STAGE_DEPTH - 1);
+  // Staging room for the head, and for the write behind it once the head has left. The lines
+  // in the pull stages and the fifo are counted in a register of their own, so that the pull
+  // requests come from registers through a small decode.
+  assign stage_used_nxt = stage_used_r + STAGE_CNT_W'(launch_fire) - STAGE_CNT_W'(head_pass);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_used_r <= '0;
+    end else begin
+      stage_used_r <= stage_used_nxt;
+    end
+  end
+
+  assign credit_ok = stage_used_r < STAGE_CNT_W'(STAGE_DEPTH);
+  assign credit_two = stage_used_r < STAGE_CNT_W'(STAGE_DEPTH - 1);
 
   // launch
   assign launch_fire = launch_valid_r && credit_ok && (launch_cmd_r.req.maint || i_pull_ready);
@@ -303,6 +315,10 @@ module clm_mem_port_wr
   ));
   a_queue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid_r |-> launch_valid_r);
+  a_stage_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(stage_used_r) == 32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r))
+  else $error("clm_mem_port_wr: staging count out of step");
   a_stage_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> !fifo_full)
   else $error("clm_mem_port_wr: staging fifo overflow");
