@@ -63,20 +63,31 @@ module clm_extent_map
   assign o_init_done = init_done_r;
 
   // Updates are registered where they enter and reach the map a cycle later, so that the
-  // lookup ready of the host they touch comes straight from a register.
+  // lookup ready of the host they touch comes straight from a register of its own.
   logic        [  NUM_HOSTS-1:0] upd_req_r;
+  logic        [  NUM_HOSTS-1:0] upd_req_nxt;
+  logic        [  NUM_HOSTS-1:0] lk_ready_r;
+  logic                          init_done_nxt;
   logic                          upd_write_r;
   logic                          upd_flip_r;
   logic        [FMAP_ADDR_W-1:0] upd_lx_r;
   fmap_entry_t                   upd_entry_r;
 
+  assign init_done_nxt = init_done_r || (init_index_r == INIT_W'(INIT_DEPTH - 1));
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      upd_req_nxt[h] = init_done_r && i_upd_valid && (i_upd_host == HOST_W'(h));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      upd_req_r <= '0;
+      upd_req_r  <= '0;
+      lk_ready_r <= '0;
     end else begin
-      for (int h = 0; h < NUM_HOSTS; h++) begin
-        upd_req_r[h] <= init_done_r && i_upd_valid && (i_upd_host == HOST_W'(h));
-      end
+      upd_req_r  <= upd_req_nxt;
+      lk_ready_r <= init_done_nxt ? ~upd_req_nxt : '0;
     end
   end
 
@@ -103,7 +114,7 @@ module clm_extent_map
     logic        [FMAP_ADDR_W-1:0] ram_addr;
     fmap_entry_t                   ram_wdata;
 
-    assign o_lk_ready[h] = init_done_r && !upd_req_r[h];
+    assign o_lk_ready[h] = lk_ready_r[h];
     assign lk_issue[h]   = i_lk_valid[h] && o_lk_ready[h];
 
     always_comb begin
@@ -294,6 +305,10 @@ module clm_extent_map
 
   a_init_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_done |=> o_init_done);
+
+  a_ready_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   lk_ready_r == (init_done_r ? ~upd_req_r : '0));
 
   a_no_lookup_of_updated_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (lk_issue & upd_req_r) == '0);
