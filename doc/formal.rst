@@ -385,7 +385,7 @@ not for its value in cycle 5.
    * - ``clm_extent_map tiny``
      - 2 hosts, 4 forward map and 4 ownership entries
      - proved, induction depth 4
-     - 4 s
+     - 5 s
      - 2 s
    * - ``clm_extent_map small``, ``large``
      - the small and large builds
