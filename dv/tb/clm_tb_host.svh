@@ -32,6 +32,8 @@ class clm_tb_host;
   // statistics
   longint ar_stall_cycles;
   longint aw_stall_cycles;
+  longint rready_cycles;
+  longint r_beats;
   longint accepted;
   longint t_first_ready = -1;
   longint t_first_arready = -1;
@@ -146,6 +148,8 @@ class clm_tb_host;
 
     if (vif.arvalid && !vif.arready) ar_stall_cycles++;
     if (vif.awvalid && !vif.awready) aw_stall_cycles++;
+    if (rst_n && vif.rready) rready_cycles++;
+    if (rst_n && vif.rvalid && vif.rready) r_beats++;
 
     // the first edge of a synchronous reset still sees the state from before it
     if (!rst_n && rst_seen && ready_high) sb.fail($sformatf("host %0d: ready in reset", index));

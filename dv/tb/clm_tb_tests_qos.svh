@@ -1032,6 +1032,321 @@ class clm_tb_test_fairness_ports extends clm_tb_qos_base;
   endtask
 endclass
 
+// Shares of the lines admitted at every port in use, against the weights of the hosts that keep
+// work queued there. A host whose RREADY takes fewer lines than its weighted rate fills its
+// reorder buffer and has no work queued most of the time, so the expected rates come from water
+// filling: such a host gets what its RREADY takes, and the others split the rest by weight.
+class clm_tb_qos_share_base extends clm_tb_qos_base;
+  // a host's rate in lines a cycle above which its own AR and R channels may hold it back
+  localparam real HOST_RATE_LIMIT = 0.85;
+
+  // share of its RREADY cycles in which a host held back by RREADY must take a line
+  localparam real RREADY_USE = 0.9;
+
+  int ports_used;
+  string misses[$];
+
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  // every host with four extents, lines spread over 2^p ports at 256-byte granules
+  task automatic setup(int p);
+    env.watchdog = 400000;
+    env.start();
+    ports_used = 1 << p;
+    fm.set_channel(p, 8, 0);
+    foreach (env.dram[i]) env.dram[i].configure(20, 20, 100);
+    for (int h = 0; h < env.num_hosts; h++) begin
+      window(h, 0, 'h100 + 'h10 * h, 1);
+      for (int lx = 0; lx < 4; lx++) env.map(h, lx, 4 * h + lx, 1);
+    end
+    count_extents();
+  endtask
+
+  // Expected rates of the busy hosts with every port in use carrying a line a cycle. A host is
+  // held back when its RREADY share is below the rate its weight gives it among the hosts that
+  // are not held back.
+  function void water_fill(int weights[$], bit busy[$], int rready[$], ref bit held[$],
+                           ref real rate[$]);
+    bit settled = 0;
+    held.delete();
+    rate.delete();
+    foreach (weights[h]) begin
+      held.push_back(0);
+      rate.push_back(0.0);
+    end
+    while (!settled) begin
+      real left = real'(ports_used);
+      int  sum = 0;
+      foreach (weights[h]) begin
+        if (!busy[h]) continue;
+        if (held[h]) left -= real'(rready[h]) / 100.0;
+        else sum += weights[h];
+      end
+      settled = 1;
+      foreach (weights[h]) begin
+        if (!busy[h]) continue;
+        if (held[h]) begin
+          rate[h] = real'(rready[h]) / 100.0;
+        end else begin
+          rate[h] = left * real'(weights[h]) / real'(sum);
+          if (real'(rready[h]) / 100.0 < rate[h]) begin
+            held[h] = 1;
+            settled = 0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function string held_note(bit held);
+    string note = "";
+    if (held) note = ", held back by RREADY";
+    return note;
+  endfunction
+
+  function void miss(string text);
+    $display("%s: %s", env.test_name, text);
+    misses.push_back(text);
+  endfunction
+
+  // Busy hosts keep 64 single-line requests outstanding on 64 IDs at random lines of their four
+  // extents. Weights of idle hosts are set too, and must not count.
+  task automatic shares(string what, int weights[$], bit busy[$], int write_pct, int rready[$],
+                        int span);
+    longint reads_start[MAX_PORTS][MAX_HOSTS], reads_stop[MAX_PORTS][MAX_HOSTS];
+    longint writes_start[MAX_PORTS][MAX_HOSTS], writes_stop[MAX_PORTS][MAX_HOSTS];
+    longint lines[MAX_PORTS][MAX_HOSTS];
+    longint ready_start[MAX_HOSTS], beats_start[MAX_HOSTS];
+    bit held[$];
+    real rate[$];
+    int queued_sum = 0;
+    water_fill(weights, busy, rready, held, rate);
+    foreach (weights[h]) begin
+      if (weights[h] != 1) fm.set_qos(h, weights[h], 0, 64);
+      if (!busy[h]) continue;
+      if (!held[h]) queued_sum += weights[h];
+      check(held[h] || rate[h] <= HOST_RATE_LIMIT, $sformatf(
+            "%s: host %0d at %0.3f lines a cycle would be limited by its own channels",
+            what,
+            h,
+            rate[h]
+            ));
+      $display("%s: %s, host %0d at weight %0d with RREADY %0d%%: %0.3f lines a cycle expected%s",
+               env.test_name, what, h, weights[h], rready[h], rate[h], held_note(held[h]));
+      env.host[h].rready_pct = rready[h];
+      begin
+        clm_tb_ops_load load = add_load(h);
+        load.ids = 64;
+        load.write_pct = write_pct;
+        for (int lx = 0; lx < 4; lx++) offsets_on(h, lx, -1, 1, load.pool);
+      end
+    end
+
+    start_loads();
+    env.cycles(2000);
+    port_counts(0, reads_start);
+    port_counts(1, writes_start);
+    foreach (weights[h]) begin
+      ready_start[h] = env.host[h].rready_cycles;
+      beats_start[h] = env.host[h].r_beats;
+    end
+    env.cycles(span);
+    port_counts(0, reads_stop);
+    port_counts(1, writes_stop);
+
+    // a host held back by RREADY takes a line in most of its RREADY cycles
+    foreach (weights[h]) begin
+      longint ready_cycles = env.host[h].rready_cycles - ready_start[h];
+      longint beats = env.host[h].r_beats - beats_start[h];
+      real used = real'(beats) / real'(ready_cycles);
+      if (!busy[h] || rready[h] == 100) continue;
+      $display(
+          "%s: %s, host %0d with RREADY %0d%% took %0d lines in %0d cycles with RREADY high, %0.4f",
+          env.test_name, what, h, rready[h], beats, ready_cycles, used);
+      if (held[h] && used < RREADY_USE)
+        miss($sformatf(
+             "%s, host %0d held back by RREADY %0d%% took %0d lines in %0d cycles with RREADY high (%0.4f), at least %0.2f expected",
+             what,
+             h,
+             rready[h],
+             beats,
+             ready_cycles,
+             used,
+             RREADY_USE
+             ));
+    end
+    stop_loads();
+
+    for (int p = 0; p < ports_used; p++) begin
+      longint total = 0;
+      longint queued_total = 0;
+      foreach (weights[h]) begin
+        lines[p][h] = reads_stop[p][h] - reads_start[p][h] + writes_stop[p][h] - writes_start[p][h];
+        total += lines[p][h];
+        if (busy[h] && !held[h]) queued_total += lines[p][h];
+      end
+      foreach (weights[h]) begin
+        real   got = real'(lines[p][h]) / real'(queued_total);
+        real   share = real'(weights[h]) / real'(queued_sum);
+        real   low = share * (1.0 - SHARE_TOLERANCE);
+        real   high = share * (1.0 + SHARE_TOLERANCE);
+        string text;
+        if (!busy[h]) begin
+          if (lines[p][h] != 0)
+            miss($sformatf("%s, port %0d, idle host %0d: %0d lines", what, p, h, lines[p][h]));
+          continue;
+        end
+        if (held[h]) begin
+          $display("%s: %s, port %0d, host %0d at weight %0d held back by RREADY: %0d of %0d lines",
+                   env.test_name, what, p, h, weights[h], lines[p][h], total);
+          continue;
+        end
+        text = $sformatf(
+            "%s, port %0d, host %0d at weight %0d: %0d of %0d lines of the hosts with work queued, share %0.4f, expected %0.4f to %0.4f",
+            what,
+            p,
+            h,
+            weights[h],
+            lines[p][h],
+            queued_total,
+            got,
+            low,
+            high
+        );
+        $display("%s: %s", env.test_name, text);
+        if (got < low || got > high) misses.push_back(text);
+      end
+      $display("%s: %s, port %0d admitted %0.4f lines a cycle", env.test_name, what, p,
+               real'(total) / real'(span));
+    end
+    foreach (weights[h]) begin
+      env.host[h].rready_pct = 100;
+      if (weights[h] != 1) fm.set_qos(h, 1, 0, 64);
+    end
+    env.wait_idle();
+  endtask
+
+  function void verdict();
+    foreach (misses[i]) $display("%s: outside the band: %s", env.test_name, misses[i]);
+    check(misses.size() == 0, $sformatf(
+          "%0d shares outside their bands, the first: %s",
+          misses.size(),
+          (misses.size() > 0) ? misses[0] : ""
+          ));
+  endfunction
+
+  // weights of every host from a repeated pattern
+  function void repeat_weights(int pattern[$], ref int weights[$]);
+    weights.delete();
+    for (int h = 0; h < env.num_hosts; h++) weights.push_back(pattern[h%pattern.size()]);
+  endfunction
+
+  function void all_busy(ref bit busy[$]);
+    busy.delete();
+    for (int h = 0; h < env.num_hosts; h++) busy.push_back(1);
+  endfunction
+
+  function void full_rready(ref int rready[$]);
+    rready.delete();
+    for (int h = 0; h < env.num_hosts; h++) rready.push_back(100);
+  endfunction
+endclass
+
+// reads at several weight sets with every memory port of the build in use
+class clm_tb_test_qos_weight_reads extends clm_tb_qos_share_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int  weights[$];
+    bit  busy   [$];
+    int  rready [$];
+    setup(clm_tb_log2(longint'(env.num_ports)));
+    all_busy(busy);
+    full_rready(rready);
+    if (env.large_build) begin
+      repeat_weights('{2, 3}, weights);
+      shares("reads at 2:3 repeated", weights, busy, 0, rready, 10000);
+      repeat_weights('{1, 1, 2, 2}, weights);
+      shares("reads at 1:1:2:2 repeated", weights, busy, 0, rready, 10000);
+
+      // twelve hosts at weight 1, and four idle at weight 8
+      repeat_weights('{1}, weights);
+      for (int h = 12; h < 16; h++) begin
+        weights[h] = 8;
+        busy[h] = 0;
+      end
+      shares("reads of hosts 0 to 11 with hosts 12 to 15 idle at weight 8", weights, busy, 0,
+             rready, 10000);
+    end else begin
+      shares("reads at 1:2:3:4", '{1, 2, 3, 4}, busy, 0, rready, 10000);
+      busy[3] = 0;
+      shares("reads at 2:2:1 with host 3 idle at weight 6", '{2, 2, 1, 6}, busy, 0, rready, 10000);
+    end
+    verdict();
+  endtask
+endclass
+
+// writes only, then reads and writes mixed, on two memory ports
+class clm_tb_test_qos_weight_writes extends clm_tb_qos_share_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int weights[$];
+    bit busy   [$];
+    int rready [$];
+    setup(1);
+    all_busy(busy);
+    full_rready(rready);
+    if (env.large_build) begin
+      weights = '{1, 1, 2, 2, 3, 4, 1, 1, 2, 2, 3, 4, 1, 2, 3, 4};
+      shares("writes at 1:1:2:2:3:4:1:1:2:2:3:4:1:2:3:4", weights, busy, 100, rready, 10000);
+      shares("half writes at 1:1:2:2:3:4:1:1:2:2:3:4:1:2:3:4", weights, busy, 50, rready, 10000);
+    end else begin
+      shares("writes at 1:1:2:2", '{1, 1, 2, 2}, busy, 100, rready, 10000);
+      shares("half writes at 1:2:3:4", '{1, 2, 3, 4}, busy, 50, rready, 10000);
+    end
+    verdict();
+  endtask
+endclass
+
+// reads on two memory ports with some hosts holding RREADY low part of the time
+class clm_tb_test_qos_weight_rready extends clm_tb_qos_share_base;
+  function new(clm_tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int weights[$];
+    bit busy   [$];
+    int rready [$];
+    setup(1);
+    all_busy(busy);
+    full_rready(rready);
+    if (env.large_build) begin
+      // host 5 held back at 10%, hosts 0 and 13 slow but still above their shares
+      weights = '{1, 1, 2, 2, 3, 4, 1, 1, 2, 2, 3, 4, 1, 2, 3, 4};
+      rready[5] = 10;
+      rready[0] = 30;
+      rready[13] = 50;
+      shares("reads with RREADY of hosts 0, 5 and 13 at 30%, 10% and 50%", weights, busy, 0, rready,
+             10000);
+    end else begin
+      // host 0 held back at 40%, host 1 slow but still above its share
+      rready[0] = 40;
+      rready[1] = 60;
+      shares("reads at 3:1:1:2 with RREADY of hosts 0 and 1 at 40% and 60%", '{3, 1, 1, 2}, busy, 0,
+             rready, 10000);
+    end
+    verdict();
+  endtask
+endclass
+
 function automatic clm_tb_test clm_tb_create_qos_test(string name, clm_tb_env env);
   case (name)
     "qos_quota": begin
@@ -1072,6 +1387,18 @@ function automatic clm_tb_test clm_tb_create_qos_test(string name, clm_tb_env en
     end
     "fairness_ports_256": begin
       clm_tb_test_fairness_ports t = new(env, 1);
+      return t;
+    end
+    "qos_weight_reads": begin
+      clm_tb_test_qos_weight_reads t = new(env);
+      return t;
+    end
+    "qos_weight_writes": begin
+      clm_tb_test_qos_weight_writes t = new(env);
+      return t;
+    end
+    "qos_weight_rready": begin
+      clm_tb_test_qos_weight_rready t = new(env);
       return t;
     end
     default: return clm_tb_create_exec_test(name, env);
