@@ -1032,6 +1032,30 @@ class clm_tb_test_fairness_ports extends clm_tb_qos_base;
   endtask
 endclass
 
+// A host that sends its lines to the ports in turn from a random first port. Its outstanding
+// lines then stay spread evenly over the ports, so that it keeps work queued at each of them. With
+// lines at random ports, a host of 64 outstanding lines runs dry at a port from time to time and
+// loses its turns there.
+class clm_tb_rotating_load extends clm_tb_ops_load;
+  addr_t by_port[MAX_PORTS][$];
+  int ports;
+  int next_port;
+
+  function new(clm_tb_env env, int h, int ports);
+    super.new(env, h);
+    this.ports = ports;
+    next_port  = rng.below(ports);
+  endfunction
+
+  virtual function void issue();
+    addr_t addr = by_port[next_port][rng.below(by_port[next_port].size())];
+    int id = rng.below(ids);
+    next_port = (next_port + 1) % ports;
+    if (rng.chance(write_pct)) void'(env.host[h].write(id, addr, 0, 6, BURST_INCR));
+    else void'(env.host[h].read(id, addr, 0, 6, BURST_INCR));
+  endfunction
+endclass
+
 // Shares of the lines admitted at every port in use, against the weights of the hosts that keep
 // work queued there. A host whose RREADY takes fewer lines than its weighted rate fills its
 // reorder buffer and has no work queued most of the time, so the expected rates come from water
@@ -1112,7 +1136,7 @@ class clm_tb_qos_share_base extends clm_tb_qos_base;
   endfunction
 
   // Busy hosts keep 64 single-line requests outstanding on 64 IDs at random lines of their four
-  // extents. Weights of idle hosts are set too, and must not count.
+  // extents, taking the ports in turn. Weights of idle hosts are set too, and must not count.
   task automatic shares(string what, int weights[$], bit busy[$], int write_pct, int rready[$],
                         int span);
     longint reads_start[MAX_PORTS][MAX_HOSTS], reads_stop[MAX_PORTS][MAX_HOSTS];
@@ -1137,10 +1161,15 @@ class clm_tb_qos_share_base extends clm_tb_qos_base;
                env.test_name, what, h, weights[h], rready[h], rate[h], held_note(held[h]));
       env.host[h].rready_pct = rready[h];
       begin
-        clm_tb_ops_load load = add_load(h);
+        clm_tb_rotating_load load = new(env, h, ports_used);
         load.ids = 64;
         load.write_pct = write_pct;
-        for (int lx = 0; lx < 4; lx++) offsets_on(h, lx, -1, 1, load.pool);
+        for (int p = 0; p < ports_used; p++) begin
+          for (int lx = 0; lx < 4; lx++) offsets_on(h, lx, p, 1, load.by_port[p]);
+          check(load.by_port[p].size() > 0, $sformatf("host %0d has no line on port %0d", h, p));
+          load.pool.push_back(load.by_port[p][0]);
+        end
+        loads.push_back(load);
       end
     end
 
@@ -1267,9 +1296,11 @@ class clm_tb_test_qos_weight_reads extends clm_tb_qos_share_base;
     setup(clm_tb_log2(longint'(env.num_ports)));
     all_busy(busy);
     full_rready(rready);
+    // Deficit round-robin gives a host its weight only while it has a round's lines queued at the
+    // port. Eight ports leave 8 of a host's 64 lines at each, so weights above 2 are not used.
     if (env.large_build) begin
-      repeat_weights('{2, 3}, weights);
-      shares("reads at 2:3 repeated", weights, busy, 0, rready, 10000);
+      repeat_weights('{1, 2}, weights);
+      shares("reads at 1:2 repeated", weights, busy, 0, rready, 10000);
       repeat_weights('{1, 1, 2, 2}, weights);
       shares("reads at 1:1:2:2 repeated", weights, busy, 0, rready, 10000);
 
