@@ -419,7 +419,8 @@ examples of the interface specification and needs no design.
        take a line in at least 90% of its cycles with RREADY high, and the
        other hosts' shares among themselves must lie within 5% of their
        weights. A slow host whose RREADY rate lies above its weighted rate
-       must get its full share.
+       must get its full share. ``qos_weight_reads`` in both builds and
+       ``qos_weight_rready`` in the small build are listed as known issues.
    * - ``host_down_comp_first``
      - HOST_DOWN of an idle host whose response is settled after its
        completion record has been read, and of a host with reads at memory
