@@ -397,16 +397,16 @@ examples of the interface specification and needs no design.
      - Every memory port of the build in use (P = 1 or 3, G = 8, no fold),
        memory at a fixed 20-cycle latency. Busy hosts keep 64 single-line
        reads outstanding on 64 IDs and send them to the ports in turn, at
-       random lines. The small build runs 1:2:3:4, then 2:2:1 with host 3 idle
-       at weight 6. The large build runs 1:2 and 1:1:2:2 repeated over the 16
+       random lines. The small build runs 1:2:3:4 and 2:1:1:1, then 2:2:1 with
+       host 3 idle at weight 6. The large build runs 1:2 and 1:1:2:2 repeated over the 16
        hosts, then hosts 0 to 11 at weight 1 with hosts 12 to 15 idle at
        weight 8. At every port, each busy host's share of the reads of the
        busy hosts over 10,000 cycles must lie within 5% of its weight over the
        weights of the busy hosts, and an idle host must have no line.
    * - ``qos_weight_writes``
      - As ``qos_weight_reads`` on two ports (P = 1), with writes only and then
-       half writes, counting AW and AR handshakes together: 1:1:2:2 writes and
-       1:2:3:4 mixed in the small build, and 1, 1, 2, 2, 3, 4, 1, 1, 2, 2, 3,
+       half writes, counting AW and AR handshakes together: 1:1:2:2 and 2:1:1:1
+       writes and 1:2:3:4 mixed in the small build, and 1, 1, 2, 2, 3, 4, 1, 1, 2, 2, 3,
        4, 1, 2, 3, 4 for hosts 0 to 15 in the large build.
    * - ``qos_weight_rready``
      - As ``qos_weight_reads`` on two ports with some hosts holding RREADY low

@@ -84,11 +84,13 @@ def cases():
     every[2], every[7], every[13] = 2, 3, 4
     return [
         ("qos_weight_reads small 1:2:3:4", [1, 2, 3, 4], 2, None, ()),
+        ("qos_weight_reads small 2:1:1:1", [2, 1, 1, 1], 2, None, ()),
         ("qos_weight_reads small 2:2:1, host 3 idle", [2, 2, 1, 0], 2, None, ()),
         ("qos_weight_reads large 1:2 repeated", [1, 2] * 8, 8, None, ()),
         ("qos_weight_reads large 1:1:2:2 repeated", [1, 1, 2, 2] * 4, 8, None, ()),
         ("qos_weight_reads large hosts 0 to 11", [1] * 12 + [0] * 4, 8, None, ()),
         ("qos_weight_writes small 1:1:2:2", [1, 1, 2, 2], 2, None, ()),
+        ("qos_weight_writes small 2:1:1:1", [2, 1, 1, 1], 2, None, ()),
         ("qos_weight_writes large", mixed, 2, None, ()),
         ("qos_weight_rready small", [3, 1, 1, 2], 2, [40, 60, 100, 100], (0,)),
         ("qos_weight_rready large", mixed, 2, slow, (5,)),

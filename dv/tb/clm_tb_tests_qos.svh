@@ -1314,6 +1314,7 @@ class clm_tb_test_qos_weight_reads extends clm_tb_qos_share_base;
              rready, 10000);
     end else begin
       shares("reads at 1:2:3:4", '{1, 2, 3, 4}, busy, 0, rready, 10000);
+      shares("reads at 2:1:1:1", '{2, 1, 1, 1}, busy, 0, rready, 10000);
       busy[3] = 0;
       shares("reads at 2:2:1 with host 3 idle at weight 6", '{2, 2, 1, 6}, busy, 0, rready, 10000);
     end
@@ -1340,6 +1341,7 @@ class clm_tb_test_qos_weight_writes extends clm_tb_qos_share_base;
       shares("half writes at 1:1:2:2:3:4:1:1:2:2:3:4:1:2:3:4", weights, busy, 50, rready, 10000);
     end else begin
       shares("writes at 1:1:2:2", '{1, 1, 2, 2}, busy, 100, rready, 10000);
+      shares("writes at 2:1:1:1", '{2, 1, 1, 1}, busy, 100, rready, 10000);
       shares("half writes at 1:2:3:4", '{1, 2, 3, 4}, busy, 50, rready, 10000);
     end
     verdict();
