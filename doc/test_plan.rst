@@ -709,7 +709,9 @@ four times its weight, wait for it at the port. With 64 lines outstanding, a
 host whose lines go to random ports runs dry at one port from time to time and
 loses turns there, so the last three tests send each host's lines to the ports
 in turn and keep the weights in the large build's every-port case at 1 and 2.
-``scripts/qos_share_model.py`` models the arbitration rule under these loads.
+``scripts/qos_share_model.py`` models the admission arbitration under these
+loads, with every line returned a fixed number of cycles after its grant and no
+arbitration on the way back.
 Run with its defaults (three seeds, 7 cycles to the port queue, 20 at memory
 and 4 back), it puts every share of the three tests within 1.3% of its
 weighted share, against up to 16.5% with random ports, and the two small-build
