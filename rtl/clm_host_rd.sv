@@ -128,6 +128,11 @@ module clm_host_rd
   logic [   TAGS-1:0]               bypass_allow_r;
   logic [   TAGS-1:0]               one_beat_r;
 
+  // A bypassed read covers one line, so its base line is its own line and its second beat
+  // address is known at accept. Both are kept per tag to keep the address arithmetic off the
+  // path from the return.
+  logic [   TAGS-1:0][PAGE_LOG-1:0] bypass_next_r;
+
   logic [  TAG_W-1:0]               ret_tag;
   logic                             ret_take;
   logic [LEVEL_W-1:0]               ret_level;
@@ -170,12 +175,15 @@ module clm_host_rd
   // burst shape and line errors hold no control state
   always_ff @(posedge i_clk) begin
     if (i_accept_valid) begin
-      addr_r[i_accept_tag]  <= i_accept_addr;
-      len_r[i_accept_tag]   <= i_accept_len;
-      size_r[i_accept_tag]  <= i_accept_size;
-      wrap_r[i_accept_tag]  <= (i_accept_burst == AXI_BURST_WRAP);
-      slot_r[i_accept_tag]  <= i_accept_slot;
+      addr_r[i_accept_tag] <= i_accept_addr;
+      len_r[i_accept_tag] <= i_accept_len;
+      size_r[i_accept_tag] <= i_accept_size;
+      wrap_r[i_accept_tag] <= (i_accept_burst == AXI_BURST_WRAP);
+      slot_r[i_accept_tag] <= i_accept_slot;
       lines_r[i_accept_tag] <= i_accept_lines;
+      bypass_next_r[i_accept_tag] <= beat_next(
+          i_accept_addr, i_accept_len, i_accept_size, (i_accept_burst == AXI_BURST_WRAP)
+      );
     end
     if (ret_take) line_error_r[i_ret.slot] <= i_ret.error;
   end
@@ -306,14 +314,14 @@ module clm_host_rd
       serve_len_r <= ret_len;
       serve_size_r <= ret_size;
       serve_wrap_r <= ret_wrap;
-      serve_base_line_r <= base_line(ret_addr[PAGE_LOG-1:LINE_OFF_W], ret_len, ret_size, ret_wrap);
+      serve_base_line_r <= ret_addr[PAGE_LOG-1:LINE_OFF_W];
       serve_slot_r <= i_ret.slot;
       serve_lines_r <= LINES_W'(1);
       serve_failed_r <= 1'b0;
       serve_resp_r <= RESP_OKAY;
       serve_id_r <= id[ret_tag];
       serve_beat_r <= 8'd1;
-      serve_addr_r <= beat_next(ret_addr, ret_len, ret_size, ret_wrap);
+      serve_addr_r <= bypass_next_r[ret_tag];
       serve_level_r <= ret_level;
     end else if (pick_load) begin
       serve_tag_r <= pick;
@@ -510,6 +518,15 @@ module clm_host_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((bypass_allow_r ^ bypass_allow) & active) == '0 && ((one_beat_r ^ one_beat) & active) == '0)
   else $error("clm_host_rd: bypass terms out of step with the read state");
+
+  a_bypass_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass_more |-> (bypass_next_r[ret_tag] == beat_next(
+      ret_addr, ret_len, ret_size, ret_wrap
+  )) && (base_line(
+      ret_addr[PAGE_LOG-1:LINE_OFF_W], ret_len, ret_size, ret_wrap
+  ) == ret_addr[PAGE_LOG-1:LINE_OFF_W]))
+  else $error("clm_host_rd: bypassed read shape differs from its burst");
 
   a_ret_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
