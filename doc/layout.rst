@@ -135,12 +135,6 @@ Feedthrough output                                 Receiving unit      Logic bef
 ``clm_qos`` ``o_alloc_valid``, ``o_alloc``         memory port         tracker hazard check, entry state, AR register
 ``clm_ret_xbar`` ``o_gnt_valid``, ``o_gnt_host``   memory port         return lists, read buffer address, tracker frees
 ``clm_ret_xbar`` ``o_host_valid``, ``o_host_ret``  host port           reorder queue and error state
-``clm_pull_net`` ``o_pull_ready``                  memory port         write launch and write pick
-``clm_extent_map`` ``o_lk_ready``                  host port           decode stage 5
-``clm_host_port`` ``o_lk_valid``                   extent map          forward map read
-``clm_host_port`` ``o_pend_busy``                  maintenance engine  host-down state
-``clm_maint`` ``o_op_ready``                       management          command executor
-``clm_mgmt`` ``o_done_ready``                      maintenance engine  operation counters
 =================================================  ==================  ================================================
 
 The admissions of QoS (``o_adm_valid``, ``o_adm_last``) end in registers in the
@@ -151,6 +145,14 @@ lines and zero-fill lines that QoS arbitrates on leave the host port and the
 maintenance engine from registers through one two-input multiplexer, which
 the registered admission or grant selects, so QoS sees the same heads in the
 same cycles as if the state had been updated at once.
+
+The pull network grants from registers, one cycle ahead, on the memory ports'
+registered requests, and the host write buffers are read from that grant. The
+extent map's lookup ready, the maintenance engine's operation ready and
+management's done ready leave their units from registers, and the host port's
+busy bits enter the maintenance engine straight into registers. ``make elab``
+checks these ports with ``scripts/unit_paths.ys``, which fails where a path
+from any input of the unit reaches one of them.
 
 For the return grant, ``make synth-unit UNIT=clm_mem_port_ret`` (constraints of
 commit c71b0de, RTL unchanged since) gives 1,064.6 ps
