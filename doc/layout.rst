@@ -238,14 +238,29 @@ Results
 -------
 
 The figures are those of ``make pnr-<unit>``, printed by
-``scripts/pnr_report.py``, with the commit of the run. A unit laid out under
-earlier constraints whose RTL has not changed since was timed again under the
-current ones with ``make pnr-retime-<unit>``, and its figures are those of
-that run. The earlier constraints differ in the input minimum delay (0 ps
-before commit e5059db) and the clock of the feedthrough paths (``clk`` before
-commit 5a4ecde). Cells exclude fillers, tap cells and end caps, and slack is in
-ps. The report also gives the cell and macro area, the run time and the peak
-memory.
+``scripts/pnr_report.py``, with the commit of the run. Cells exclude fillers,
+tap cells and end caps, and slack is in ps. The report also gives the cell and
+macro area, the run time and the peak memory. The first table holds the runs
+under the current constraints, each from a copy of the commit named whose RTL
+of that unit is the RTL on main.
+
+.. csv-table::
+   :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Laid out at
+
+   ``clm_host_order``, large build, "6,105", 239.4 / 713.5, 95.4 / 23.4, "0, 0", pass, 1cb27e2
+   ``clm_host_req``, large build, "9,445", 66.5 / 660.2, 63.5 / 23.3, "0, 0", pass, 1cb27e2
+   ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, "8,409", 39.8 / 672.3, 63.2 / 21.8, "0, 0", pass, 1cb27e2
+   ``clm_host_rd``, large build, , "-95.4 at WC before clock tree repair, -7.6 after global-route repair", , , "no final figures, stopped in detailed routing", 1cb27e2
+
+The second table holds the last runs under the constraints before commit
+e0de96f, which set no input drive and no output load. A unit laid out under
+still earlier constraints whose RTL had not changed was timed again with
+``make pnr-retime-<unit>``, and its figures are those of that run. Those
+constraints differ in the input minimum delay (0 ps before commit e5059db) and
+the clock of the feedthrough paths (``clk`` before commit 5a4ecde). The
+maintenance engine, management, the pull network, the memory port's write
+path, the host port's read path and its request lists have changed since
+their runs.
 
 .. csv-table::
    :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Laid out at
@@ -261,9 +276,6 @@ memory.
    ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, "11,092", 70.0 / 635.5, 52.0 / 9.5, "0, 0", pass, 1264e58
    ``clm_host_rd``, large build, , "-40.5 at WC after placement, +20.6 after clock tree repair, +18.4 after global-route repair", , "2,302 at 30% of the first pass", "no final figures, stopped twice in detailed routing, at 8.7 GB", f375fb2
    ``clm_host_wr``, ``NUM_PORTS`` 8, , , , , not yet laid out under the current constraints,
-   ``clm_host_order``, large build, "6,759", 253.8 / 720.0, 74.4 / 19.4, "0, 0", pass, "0de7e0e, timed again"
-   ``clm_host_req``, large build, "9,425", 80.5 / 690.2, 53.0 / 23.0, "0, 0", pass, 5a4ecde
-   ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, "8,543", 45.9 / 672.6, 67.4 / 20.6, "0, 0", pass, "972ff86, timed again"
    ``clm_host_lists``, "``NUM_PORTS`` 2, ``DEV_AW`` 42", , , , , not yet laid out under the current constraints,
 
 Under the constraints of commit 0de7e0e the extent map, the tracker and the
@@ -274,6 +286,12 @@ commit f375fb2 was stopped that way in its second detailed-routing pass, and
 its detailed route was then run again from the same global-route database. It
 peaked at 9.8 GB. QoS routed on its cell-sized die with 11,462 violations after
 the first pass and 0 after the fourth, at an 11.7 GB peak.
+
+Under the current constraints the host port's read path missed by 7.6 ps at
+WC after global-route repair, on the path from the returned tag through the
+bypassed read's second beat address to ``serve_addr_r``, and the run was
+stopped. Commit 1a0fbeb keeps that address per tag, written at accept, and has
+not been laid out.
 
 The request lists come to 79,765 cells with eight memory ports, past what one
 flow run holds on the build machine, so they are laid out with two, each

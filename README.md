@@ -91,7 +91,7 @@ make lint test elab coverage formal mutants
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds | yes |
 | `make test` | unit testbenches and top-level tests listed in `dv/tests/cases`, built with coverage | yes |
-| `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net, or on a path from a host's AR, AW or W payload to ARREADY or AWREADY | yes |
+| `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net, on a path from a host's AR, AW or W payload to ARREADY or AWREADY, or on a path from a unit input to the handshake outputs listed in `scripts/unit_paths.ys` | yes |
 | `make coverage` | merges the coverage of `make test` and checks lines, branches and the test plan's cover points | yes |
 | `make formal` | SymbiYosys proofs listed in [doc/formal.rst](doc/formal.rst) | yes |
 | `make mutants` | runs the 30 deliberate test bugs of `dv/tests/cases/mutants.tsv` against their tests | yes |
@@ -111,39 +111,44 @@ Yosys with `yosys-abc`, and `make eqy` needs eqy.
 
 ## Results
 
-The figures below come from one `.ci/run` on a clean clone of commit 7352592,
-seed 1, both builds, on the 8-core build machine, except the rows of
-`fairness_ports_64`, `fairness_ports_256` and `qos_weight_ports`, which come
-from `scripts/run_tests.sh` on those tests alone at the RTL of commit c71b0de
-(unchanged since except for the reset readies), seed 1 unless the row says
-otherwise.
+The figures below come from `make test` of one `.ci/run` on a clean clone of
+commit 51e0d80, seed 1 unless the row says otherwise, both builds, on the
+8-core build machine.
 
 | Target | Requirement | Large build | Small build | Test |
 |---|---|---|---|---|
 | Memory-port data cycles, random 64-byte reads, fixed 40-cycle latency | at least 90% on every port | 94.50% (lowest port) | 98.51% (lowest port) | `mem_util` |
-| Memory-port admission, random 64-byte reads and writes, half each | at least 90% on every port | 98.52% (lowest port) | 99.78% (lowest port) | `mem_util_mixed` |
+| Memory-port admission, random 64-byte reads and writes, half each | at least 90% on every port | 98.50% (lowest port) | 99.78% (lowest port) | `mem_util_mixed` |
 | Fairness, one host at four times its share in 64-byte reads, every memory port in use, 100,000 cycles | every host within 5% | 1.08% | 0.44% | `fairness_ports_64` |
 | Fairness, the heavy host in 256-byte reads, every memory port in use | every host within 5% | 25.42% short (missed) | 5.09% short on seed 3 (missed), 4.64% on seed 1 | `fairness_ports_256` |
 | Fairness as above with every host's traffic on memory port 0 (not the target's setting) | none stated | 0.01% and 0.03% | 0.00% and 0.01% | `fairness_64`, `fairness_256` |
-| Weighted shares, hosts 0 to 3 at 2:1:1:1 on two memory ports | each within 5% of its weighted share | 25.2% for host 0 (missed) | 25.2% for host 0 (missed) | `qos_weight_ports` |
+| Weighted shares of reads, hosts 0 to 3 at 2:1:1:1 on two memory ports, random ports | each within 5% of its weighted share | 25.2% for host 0 (missed) | 25.2% for host 0 (missed) | `qos_weight_ports` |
+| Weighted shares of reads with every memory port in use, lines sent to the ports in turn | each within 5% of its weighted share | weight-1 hosts of 1:2 up to 0.0450 against at most 0.0437 (missed) | host 3 at weight 4 of 1:2:3:4 28.9% against 38% to 42% (missed) | `qos_weight_reads` |
+| Weighted shares of writes, and of reads with hosts slowed by RREADY | each within 5% of its weighted share | within the band | writes: host 0 at weight 2 of 2:1:1:1 37.8% against 38% to 42% (missed); slowed reads: host 3 at weight 2 33.3% against 47.5% to 52.5% (missed) | `qos_weight_writes`, `qos_weight_rready` |
 | Unloaded read, host port to memory port | at most 8 cycles | 8 | 8 | `latency` |
 | Unloaded read, memory port to host port | at most 4 cycles | 4 | 4 | `latency` |
-| Unloaded write, host AW to memory AW, and memory to B | none stated | 10 and 3 | 10 and 3 | `latency` |
-| 64 KiB release under full load, every port in use | within 3,000 cycles, others keep 80% | 981 cycles, 81.6% | 1,675 cycles, 84.9% | `release_load` |
-| 64 KiB release under full load, one memory port in use, zero-fill share 48/256 | within 3,000 cycles, others keep 80% | not run | 2,807 cycles, 80.4% | `release_load_one_port` |
+| Unloaded write, host AW to memory AW, and memory to B | none stated | 11 and 3 | 11 and 3 | `latency` |
+| 64 KiB release under full load, every port in use | within 3,000 cycles, others keep 80% | 981 cycles, 81.2% | 1,678 cycles, 84.9% | `release_load` |
+| 64 KiB release under full load, one memory port in use, zero-fill share 48/256 | within 3,000 cycles, others keep 80% | not run | 2,808 cycles, 80.4% | `release_load_one_port` |
 | Reads a host can have outstanding with RREADY low | 66 single-line, 18 four-line (specification) | 66 and 18 | 66 and 18 | `read_capacity` |
 
-`make test` ran 132 rows (20 unit testbenches, 112 top-level runs). 130
-pass, and the two rows of `host_down_tail_prompt` fail as listed known issues.
+`make test` runs 153 rows (21 unit testbenches, 132 top-level runs). In the
+run above 142 passed and ten failed as listed known issues: both rows of
+`fairness_ports_256` and `host_down_tail_prompt`, both of `qos_weight_reads`,
+and the small rows of `qos_weight_ports`, `qos_weight_writes` and
+`qos_weight_rready`. The small row of `fairness_ports_64` stopped at its 300 s
+wall-clock limit, because three layouts shared the machine, so that `.ci/run`
+failed. Its limit is now 600 s, and the checks below were run on the same
+clone after it, with the coverage of that row left out.
 
 | Check | Target | Result | Target name |
 |---|---|---|---|
-| Line coverage of `rtl/`, unit and top-level tests of both builds | 90% | 1,284 of 1,284 points (100%) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 672 of 674 points (99.7%) | `make coverage` |
-| Test plan cover points | every point hit | 156 of 156 | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests of both builds | 90% | 1,319 of 1,319 points (100%) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 731 of 732 points (99.9%) | `make coverage` |
+| Test plan cover points | every point hit | 159 of 159 | `make coverage` |
 | Formal proofs | every task passes | 23 of 23 tasks | `make formal` |
 | Deliberate test bugs | every enabled row killed, at most two waived | 28 killed, 2 survivors waived (m06, m15) | `make mutants` |
-| No latch, loop, undriven or multiply driven net | none | none in either build | `make elab` |
+| No latch, loop, undriven or multiply driven net, and no path from a unit input to the pull, lookup, operation and done handshake outputs | none | none in either build | `make elab` |
 
 Coverage counts the RTL under `rtl/` only. Assertions and other code under
 `ifndef SYNTHESIS` are left out, and so is the one branch arm listed with its
@@ -161,7 +166,13 @@ the unit. That run was stopped before it timed the paths between registers,
 which had 608.5 ps at commit 972ff86. Against the per-unit port budgets of the
 layout, QoS keeps 180.4 ps, the memory port 208.1 ps, and the host port's read
 and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits eb3c8db,
-7f3ea14 and e771cd4). Commit 9472c2b holds the current RTL.
+7f3ea14 and e771cd4). Since commit 9472c2b the RTL has changed in the host
+port's request lists, fence counts and read path, the zero-fill walkers, the
+pull network, the memory port's write path, the extent map and management, and
+neither build has been synthesized whole since. Each changed unit was
+synthesized alone with `make synth-unit` with no failing endpoint, but the run
+of management ends in an error, because its setup check finds the data input
+of the PREADY register unconstrained.
 Details are in [Colima-PMC synthesis and timing](doc/synthesis.rst).
 
 `make gates` passed on the small build's netlist of commit 9472c2b (663,338
@@ -169,55 +180,56 @@ cells): the netlist leaves reset from X with every control output known
 (Icarus with the platform's cell models), the cell models match the
 libraries, the copy with every cell written as its function is equivalent to
 the netlist (54 of 54 modules, ABC `dsec` or `cec`), and the `smoke` test
-passes on that copy (2,580 cycles).
+passes on that copy (2,580 cycles). It has not been run on the RTL changed
+since.
 
 Layout (`make pnr-<unit>`, ASAP7, 3,125 ps, slow and fast corners) runs unit
 by unit from one configuration and one SDC, as
 [Colima-PMC layout](doc/layout.rst) explains. Every port delay is taken from
-the clock pin of one of the unit's own registers (commit 0de7e0e), inputs have
-a minimum delay of 30 ps (commit e5059db), and feed-through paths are timed on
-a virtual clock (commit 5a4ecde). Since commit e0de96f every input is also
-driven by a BUFx4 and every output carries 10 fF, for the top-level wire. The
-table gives the figures of the last passing run of each unit, all made before
-that commit, so they do not count the drive and load, and a unit passes under
-the current constraints only once it is laid out again. Apart from assertions,
-no unit's RTL has changed since the commit it was laid out at. A unit laid out
-before an earlier constraint change was timed again on its routed database
-(`make pnr-retime-<unit>`, last run at commit 0de7e0e), and the table gives
-those figures.
-Slack in ps:
+the clock pin of one of the unit's own registers, inputs have a minimum delay
+of 30 ps, feedthrough paths are timed on a virtual clock, and since commit
+e0de96f every input is driven by a BUFx4 and every output carries 10 fF for
+the top-level wire. The first table gives the units laid out under these
+constraints, from a copy of the commit named, whose RTL of that unit is the
+RTL on main. Slack in ps:
+
+| Unit | Size | Laid out at | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
+|---|---|---|---|---|---|---|---|
+| `clm_host_order` | large build | 1cb27e2 | 6,105 | 239.4 / 713.5 | 95.4 / 23.4 | 0, 0 | pass |
+| `clm_host_req` | large build | 1cb27e2 | 9,445 | 66.5 / 660.2 | 63.5 / 23.3 | 0, 0 | pass |
+| `clm_host_decode` | `FMAP_ENTRIES` 2048 | 1cb27e2 | 8,409 | 39.8 / 672.3 | 63.2 / 21.8 | 0, 0 | pass |
+
+The other units have no figures under the current constraints. The table
+below gives their last passing run under the constraints before commit
+e0de96f, which do not count the drive and load. Of these, the maintenance
+engine and the memory port's write path have changed since they were laid
+out.
 
 | Unit | Size | Laid out at | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
 |---|---|---|---|---|---|---|---|
 | `clm_maint` | large build | 972ff86, timed again | 11,021 | 314.3 / 792.5 | 82.2 / 15.6 | 0, 0 | pass |
 | `clm_ret_xbar` | small build | 5a4ecde | 7,721 | 460.6 / 834.9 | 58.4 / 18.6 | 0, 0 | pass |
-| `clm_qos` | 16 hosts, 2 memory ports | bc21b1e | 42,760 | 20.6 / 655.4 | 42.0 / 21.1 | 0, 0 | pass |
 | `clm_tracker` | `NUM_HOSTS` 16 | f375fb2 | 33,121 | 61.2 / 605.5 | 68.2 / 15.7 | 0, 0 | pass |
 | `clm_mem_port_wr` | `DEV_AW` 42 | f375fb2 | 16,132 | 359.2 / 821.1 | 61.3 / 19.0 | 0, 0 | pass |
 | `clm_mem_port_ret` | `NUM_HOSTS` 16 | 1264e58 | 11,092 | 70.0 / 635.5 | 52.0 / 9.5 | 0, 0 | pass |
-| `clm_host_order` | large build | 0de7e0e, timed again | 6,759 | 253.8 / 720.0 | 74.4 / 19.4 | 0, 0 | pass |
-| `clm_host_req` | large build | 5a4ecde | 9,425 | 80.5 / 690.2 | 53.0 / 23.0 | 0, 0 | pass |
-| `clm_host_decode` | `FMAP_ENTRIES` 2048 | 972ff86, timed again | 8,543 | 45.9 / 672.6 | 67.4 / 20.6 | 0, 0 | pass |
 
-The other six units have no final figures under these constraints:
-management, the pull network, the extent map and the host port's read path,
-write path and request lists. The runs of management, the pull network and
-the read path reached detailed routing with setup met after global routing and
-were stopped there for the build machine's memory, as
-[Colima-PMC layout](doc/layout.rst) records.
+Management, the extent map, the host port's write path and request lists
+have no passing layout at all.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | No unit has yet passed `make pnr` under the current constraints (commit e0de96f adds the input drive and output load). Nine units passed under the earlier ones, see the table above and [Colima-PMC layout](doc/layout.rst). At commit f51406d, management (small build) had -16.4 ps and the host port's read path -3.5 ps of setup slack at the slow corner after global-route repair, with their detailed routes still running when these figures were taken. |
+| Layout incomplete | Under the current constraints (commit e0de96f adds the input drive and output load) only the units in the first layout table above have passed `make pnr`. The rest have passing layouts only under the earlier constraints or none, see [Colima-PMC layout](doc/layout.rst). The host port's read path had -7.6 ps of setup slack at the slow corner after global-route repair from the RTL of commit 1cb27e2, on the path from the returned tag to the serve address, and that run was stopped. Commit 1a0fbeb keeps a bypassed read's second beat address per tag to take the arithmetic off that path, and has not been laid out. |
 | Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. |
-| Thin margins in the release tests | The large build's `release_load` keeps 81.6% and the small build's `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
+| Thin margins in the release tests | The large build's `release_load` keeps 81.2% and the small build's `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy`, which only `make eqy` runs, outside CI. At commit 14e69bc it proved 1,302 of 1,302 partitions in 187 s. |
-| Feedthrough paths not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but eleven feedthrough outputs of QoS, the return crossbar, the pull network and four other units enter logic in their receiving unit before a register, as [Colima-PMC layout](doc/layout.rst) lists. Those paths are covered neither by the unit layouts nor by a top-level run. The return grant alone needs 3,573 ps by the budget's split (`make synth-unit UNIT=clm_mem_port_ret`). |
-| QoS weights with more than one memory port | With two or more memory ports in use, a host's share of each port follows the return crossbar's plain round-robin, not its weight: at 2:1:1:1 host 0 takes 25.2% of each port's reads against 40% (`qos_weight_ports`, both builds). A read holds its tracker entry and reorder line until it is returned, so the unweighted return order sets the shares. |
+| Feedthrough paths not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but three feedthrough outputs still enter logic in their receiving unit before a register: the QoS allocation into the memory port's tracker, the return crossbar's grant into the memory port's return lists, and the crossbar's read data into the host port's read path, as [Colima-PMC layout](doc/layout.rst) lists. Those paths are covered neither by the unit layouts nor by a top-level run. The return grant alone needs 3,573 ps by the budget's split (`make synth-unit UNIT=clm_mem_port_ret`). The admission and zero-fill grant, the pull grant and the lookup, operation, done and busy handshakes start and end at registers. |
+| QoS weights with more than one memory port | With two or more memory ports in use, a host's share of each port's reads follows the return crossbar's plain round-robin, not its weight: at 2:1:1:1 host 0 takes 25.2% of each port's reads against 40% (`qos_weight_ports`, both builds), and `qos_weight_reads` (both builds) and `qos_weight_rready` (small build) miss in the same way. A read holds its tracker entry and reorder line until it is returned, so the unweighted return order sets the shares. In writes only, the small build gives host 0 at weight 2 of 2:1:1:1 37.8% of each port against 38% to 42% (`qos_weight_writes`), with each port admitting 0.90 lines a cycle. |
+| Pipeline model past its time limit | `make model` stops `model/clm_pipe.m` at the five-minute limit of `model/run.sh` while it checks liveness, so the target fails. Run again without the limit, the model finds no error in 331,522 states in 538 s. |
+| Management synthesis check | `make synth-unit UNIT=clm_mgmt` ends in an error because the setup check before placement finds the data input of the PREADY register unconstrained. That register takes only the reset. |
 | Fairness target with every memory port in use | A host in 256-byte reads at four times its share falls 25.4% short of it in the large build and up to 5.09% short in the small build (`fairness_ports_256`), because its 64 reorder lines carry only about 0.36 lines a cycle at the round trip it sees under that load. With 64-byte reads the target holds (`fairness_ports_64`). |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
