@@ -209,12 +209,13 @@ out.
 |---|---|---|---|---|---|---|---|
 | `clm_maint` | large build | 972ff86, timed again | 11,021 | 314.3 / 792.5 | 82.2 / 15.6 | 0, 0 | pass |
 | `clm_ret_xbar` | small build | 5a4ecde | 7,721 | 460.6 / 834.9 | 58.4 / 18.6 | 0, 0 | pass |
+| `clm_qos` | 16 hosts, 2 memory ports | bc21b1e | 42,760 | 20.6 / 655.4 | 42.0 / 21.1 | 0, 0 | pass |
 | `clm_tracker` | `NUM_HOSTS` 16 | f375fb2 | 33,121 | 61.2 / 605.5 | 68.2 / 15.7 | 0, 0 | pass |
 | `clm_mem_port_wr` | `DEV_AW` 42 | f375fb2 | 16,132 | 359.2 / 821.1 | 61.3 / 19.0 | 0, 0 | pass |
 | `clm_mem_port_ret` | `NUM_HOSTS` 16 | 1264e58 | 11,092 | 70.0 / 635.5 | 52.0 / 9.5 | 0, 0 | pass |
 
-Management, the extent map, the host port's write path and request lists
-have no passing layout at all.
+Management, the pull network, the extent map and the host port's read path,
+write path and request lists have no passing layout.
 
 ## Known issues
 
