@@ -290,8 +290,9 @@ the first pass and 0 after the fourth, at an 11.7 GB peak.
 Under the current constraints the host port's read path missed by 7.6 ps at
 WC after global-route repair, on the path from the returned tag through the
 bypassed read's second beat address to ``serve_addr_r``, and the run was
-stopped. Commit 1a0fbeb keeps that address per tag, written at accept, and has
-not been laid out.
+stopped. Commit 1a0fbeb keeps that address per tag, written at accept. Its run stopped
+in floorplanning, where the power grid could not repair every channel between
+the macros (PDN-0179).
 
 The request lists come to 79,765 cells with eight memory ports, past what one
 flow run holds on the build machine, so they are laid out with two, each
