@@ -40,7 +40,7 @@ Unit                   Parameters                   Floorplan                   
 ``clm_tracker``        ``NUM_HOSTS`` 16             40% utilization              memory port tracker
 ``clm_mem_port_wr``    ``DEV_AW`` 42                40% utilization              memory port write path
 ``clm_mem_port_ret``   ``NUM_HOSTS`` 16             40% utilization              memory port read buffer and return path
-``clm_host_rd``        large build                  40% utilization              host port read path with its ID chains and reorder buffer
+``clm_host_rd``        large build                  36% utilization              host port read path with its ID chains and reorder buffer
 ``clm_host_wr``        ``NUM_PORTS`` 8              40% utilization              host port write path with its ID chains and write buffer
 ``clm_host_order``     large build                  40% utilization              ID chains of one direction (also inside the two above)
 ``clm_host_req``       large build                  40% utilization              host port input registers, channel turn and tag allocation
@@ -190,6 +190,8 @@ Setting                                            Value                        
 ``PLACE_DENSITY``                                  0.5
 ``UTILIZATION_clm_extent_map``                     55%                          a 389 um core, which leaves a 40 um channel
                                                                                 between the two macro rows (9 um at 65%)
+``UTILIZATION_clm_host_rd``                        36%                          the power grid's channels between the reorder
+                                                                                buffer macros (PDN-0179 at 40%)
 ``PIN_DIE_<unit>``                                 100 to 130 um                units whose pins need more edge than their
                                                                                 cells need area
 ``MACRO_PLACE_HALO``                               2 um
@@ -291,8 +293,9 @@ Under the current constraints the host port's read path missed by 7.6 ps at
 WC after global-route repair, on the path from the returned tag through the
 bypassed read's second beat address to ``serve_addr_r``, and the run was
 stopped. Commit 1a0fbeb keeps that address per tag, written at accept. Its run stopped
-in floorplanning, where the power grid could not repair every channel between
-the macros (PDN-0179).
+in floorplanning at 40% utilization, where the power grid could not repair
+every channel between the macros (PDN-0179). At 36% the floorplan passes
+(``PNR_STEP=floorplan``), so the configuration sets 36% for the read path.
 
 The request lists come to 79,765 cells with eight memory ports, past what one
 flow run holds on the build machine, so they are laid out with two, each

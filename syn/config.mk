@@ -55,6 +55,10 @@ PIN_DIE = $(PIN_DIE_$(DESIGN_NAME))
 # which leaves a 40 um channel between its two macro rows. At 65% the channel would be 9 um.
 UTILIZATION_clm_extent_map = 55
 
+# At 40% the power grid of the read path cannot repair every channel between its reorder buffer
+# macros (PDN-0179), and at 36% it can.
+UTILIZATION_clm_host_rd = 36
+
 # The extent map's macros are placed in two rows by syn/extent_map_macros.tcl, in the order the
 # flow's macro placer chose for them. Each row stands 8 um off the core edge, so that the output
 # buffers of o_lk_entry sit beside the read-data end of their macro instead of in the channel

@@ -217,7 +217,7 @@ write path and request lists have no passing layout.
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the current constraints (commit e0de96f adds the input drive and output load) only the units in the first layout table above have passed `make pnr`. The rest have passing layouts only under the earlier constraints or none, see [Colima-PMC layout](doc/layout.rst). The host port's read path had -7.6 ps of setup slack at the slow corner after global-route repair from the RTL of commit 1cb27e2, on the path from the returned tag to the serve address, and that run was stopped. Commit 1a0fbeb keeps a bypassed read's second beat address per tag to take the arithmetic off that path, and its run stopped in floorplanning, where the power grid could not repair every channel between the macros (PDN-0179). |
+| Layout incomplete | Under the current constraints (commit e0de96f adds the input drive and output load) only the units in the first layout table above have passed `make pnr`. The rest have passing layouts only under the earlier constraints or none, see [Colima-PMC layout](doc/layout.rst). The host port's read path had -7.6 ps of setup slack at the slow corner after global-route repair from the RTL of commit 1cb27e2, on the path from the returned tag to the serve address, and that run was stopped. Commit 1a0fbeb keeps a bypassed read's second beat address per tag to take the arithmetic off that path, and its run stopped in floorplanning at 40% utilization, where the power grid could not repair every channel between the macros (PDN-0179). At 36%, now set in `syn/config.mk`, its floorplan passes, and the rest of that layout has not been run. |
 | Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. |
 | Thin margins in the release tests | The large build's `release_load` keeps 81.2% and the small build's `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
