@@ -194,16 +194,15 @@ RTL on main. Slack in ps:
 | `clm_host_order` | large build | 1cb27e2 | 6,105 | 239.4 / 713.5 | 95.4 / 23.4 | 0, 0 | pass |
 | `clm_host_req` | large build | 1cb27e2 | 9,445 | 66.5 / 660.2 | 63.5 / 23.3 | 0, 0 | pass |
 | `clm_host_decode` | `FMAP_ENTRIES` 2048 | 1cb27e2 | 8,409 | 39.8 / 672.3 | 63.2 / 21.8 | 0, 0 | pass |
+| `clm_maint` | large build | 1a0fbeb | 13,108 | 250.7 / 770.0 | 48.6 / 25.3 | 0, 0 | pass |
 
 The other units have no figures under the current constraints. The table
 below gives their last passing run under the constraints before commit
-e0de96f, which do not count the drive and load. Of these, the maintenance
-engine and the memory port's write path have changed since they were laid
-out.
+e0de96f, which do not count the drive and load. Of these, the memory port's
+write path has changed since it was laid out.
 
 | Unit | Size | Laid out at | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
 |---|---|---|---|---|---|---|---|
-| `clm_maint` | large build | 972ff86, timed again | 11,021 | 314.3 / 792.5 | 82.2 / 15.6 | 0, 0 | pass |
 | `clm_ret_xbar` | small build | 5a4ecde | 7,721 | 460.6 / 834.9 | 58.4 / 18.6 | 0, 0 | pass |
 | `clm_qos` | 16 hosts, 2 memory ports | bc21b1e | 42,760 | 20.6 / 655.4 | 42.0 / 21.1 | 0, 0 | pass |
 | `clm_tracker` | `NUM_HOSTS` 16 | f375fb2 | 33,121 | 61.2 / 605.5 | 68.2 / 15.7 | 0, 0 | pass |
