@@ -253,6 +253,8 @@ of that unit is the RTL on main.
    ``clm_host_req``, large build, "9,445", 66.5 / 660.2, 63.5 / 23.3, "0, 0", pass, 1cb27e2
    ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, "8,409", 39.8 / 672.3, 63.2 / 21.8, "0, 0", pass, 1cb27e2
    ``clm_maint``, large build, "13,108", 250.7 / 770.0, 48.6 / 25.3, "0, 0", pass, 1a0fbeb
+   ``clm_qos``, "16 hosts, 2 memory ports", "42,953", 19.5 / 650.1, 45.7 / 27.2, "0, 0", pass, 1cb27e2
+   ``clm_pull_net``, small build, "15,472", 829.6 / 1057.4, 79.5 / 20.0, "0, 0", pass, 1a0fbeb
    ``clm_host_rd``, large build, , "-95.4 at WC before clock tree repair, -7.6 after global-route repair", , , "no final figures, stopped in detailed routing", 1cb27e2
 
 The second table holds the last runs under the constraints before commit
@@ -260,18 +262,15 @@ e0de96f, which set no input drive and no output load. A unit laid out under
 still earlier constraints whose RTL had not changed was timed again with
 ``make pnr-retime-<unit>``, and its figures are those of that run. Those
 constraints differ in the input minimum delay (0 ps before commit e5059db) and
-the clock of the feedthrough paths (``clk`` before commit 5a4ecde). Management,
-the pull network, the memory port's write
-path, the host port's read path and its request lists have changed since
-their runs.
+the clock of the feedthrough paths (``clk`` before commit 5a4ecde).
+Management, the memory port's write path, the host port's read path and its
+request lists have changed since their runs.
 
 .. csv-table::
    :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Laid out at
 
-   ``clm_qos``, "16 hosts, 2 memory ports", "42,760", 20.6 / 655.4, 42.0 / 21.1, "0, 0", pass, bc21b1e
    ``clm_mgmt``, small build, , "+30.8 at WC after placement, +20.3 after clock tree repair, +20.5 after global-route repair, hold +20.1", , "2,609 at 40% of the first pass", "no final figures, stopped in detailed routing at 9.7 GB", 07bbe1d
    ``clm_ret_xbar``, small build, "7,721", 460.6 / 834.9, 58.4 / 18.6, "0, 0", pass, 5a4ecde
-   ``clm_pull_net``, small build, , "+790.6 at WC after clock tree repair, +801.6 after global-route repair", , "6,513 after the first pass", "no final figures, stopped in the second pass of detailed routing at 8.2 GB", f375fb2
    ``clm_extent_map``, large build, , , , , not laid out,
    ``clm_tracker``, ``NUM_HOSTS`` 16, "33,121", 61.2 / 605.5, 68.2 / 15.7, "0, 0", pass, f375fb2
    ``clm_mem_port_wr``, ``DEV_AW`` 42, "16,132", 359.2 / 821.1, 61.3 / 19.0, "0, 0", pass, f375fb2

@@ -195,6 +195,8 @@ RTL on main. Slack in ps:
 | `clm_host_req` | large build | 1cb27e2 | 9,445 | 66.5 / 660.2 | 63.5 / 23.3 | 0, 0 | pass |
 | `clm_host_decode` | `FMAP_ENTRIES` 2048 | 1cb27e2 | 8,409 | 39.8 / 672.3 | 63.2 / 21.8 | 0, 0 | pass |
 | `clm_maint` | large build | 1a0fbeb | 13,108 | 250.7 / 770.0 | 48.6 / 25.3 | 0, 0 | pass |
+| `clm_qos` | 16 hosts, 2 memory ports | 1cb27e2 | 42,953 | 19.5 / 650.1 | 45.7 / 27.2 | 0, 0 | pass |
+| `clm_pull_net` | small build | 1a0fbeb | 15,472 | 829.6 / 1,057.4 | 79.5 / 20.0 | 0, 0 | pass |
 
 The other units have no figures under the current constraints. The table
 below gives their last passing run under the constraints before commit
@@ -204,13 +206,12 @@ write path has changed since it was laid out.
 | Unit | Size | Laid out at | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
 |---|---|---|---|---|---|---|---|
 | `clm_ret_xbar` | small build | 5a4ecde | 7,721 | 460.6 / 834.9 | 58.4 / 18.6 | 0, 0 | pass |
-| `clm_qos` | 16 hosts, 2 memory ports | bc21b1e | 42,760 | 20.6 / 655.4 | 42.0 / 21.1 | 0, 0 | pass |
 | `clm_tracker` | `NUM_HOSTS` 16 | f375fb2 | 33,121 | 61.2 / 605.5 | 68.2 / 15.7 | 0, 0 | pass |
 | `clm_mem_port_wr` | `DEV_AW` 42 | f375fb2 | 16,132 | 359.2 / 821.1 | 61.3 / 19.0 | 0, 0 | pass |
 | `clm_mem_port_ret` | `NUM_HOSTS` 16 | 1264e58 | 11,092 | 70.0 / 635.5 | 52.0 / 9.5 | 0, 0 | pass |
 
-Management, the pull network, the extent map and the host port's read path,
-write path and request lists have no passing layout.
+Management, the extent map and the host port's read path, write path and
+request lists have no passing layout.
 
 ## Known issues
 
