@@ -227,7 +227,7 @@ request lists have no passing layout.
 | QoS weights with more than one memory port | With two or more memory ports in use, a host's share of each port's reads follows the return crossbar's plain round-robin, not its weight: at 2:1:1:1 host 0 takes 25.2% of each port's reads against 40% (`qos_weight_ports`, both builds), and `qos_weight_reads` (both builds) and `qos_weight_rready` (small build) miss in the same way. A read holds its tracker entry and reorder line until it is returned, so the unweighted return order sets the shares. In writes only, the small build gives host 0 at weight 2 of 2:1:1:1 37.8% of each port against 38% to 42% (`qos_weight_writes`), with each port admitting 0.90 lines a cycle. |
 | Pipeline model past its time limit | `make model` stops `model/clm_pipe.m` at the five-minute limit of `model/run.sh` while it checks liveness, so the target fails. Run again without the limit, the model finds no error in 331,522 states in 538 s. |
 | Management synthesis check | `make synth-unit UNIT=clm_mgmt` ends in an error because the setup check before placement finds the data input of the PREADY register unconstrained. That register takes only the reset. |
-| Fairness target with every memory port in use | A host in 256-byte reads at four times its share falls 25.4% short of it in the large build and up to 5.09% short in the small build (`fairness_ports_256`), because its 64 reorder lines carry only about 0.36 lines a cycle at the round trip it sees under that load. With 64-byte reads the target holds (`fairness_ports_64`). |
+| Fairness target with every memory port in use | A host in 256-byte reads at four times its share falls 25% to 30% short of it in the large build, depending on the traffic and the alignment of its bursts, and up to 5.09% short in the small build (`fairness_ports_256` measures one pattern of each). Its 64 reorder lines carry only about 0.33 to 0.37 lines a cycle at the round trip it sees under that load. With 64-byte reads the target holds (`fairness_ports_64`). |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
 | Scoreboard limits after HOST_DOWN | The testbench knows the cycle of the stop exactly only when every response ahead of the HOST_DOWN has been read and every operation that may finish ahead of it has had its completion record read. Otherwise it bounds the stop, and between the bounds it passes an R, B or ready that follows the usual rules. The admission of a stopped host's last line by cycle S + 3 is not seen at the ports, and is used only to order the memory reads of dropped reads. `host_down_tail` fails when that tail is shortened to 0 or 2 cycles as a deliberate test bug in a copy. A memory read taken by an answered read is handed back to a dropped line one step only, so `host_down_tail_prompt`, which reads the completion record at once, fails on the scoreboard in both builds and is listed as known. Each piece of a dropped read must take a memory read on every line or none, but the pieces of a dropped write are not checked to reach memory whole. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
