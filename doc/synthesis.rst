@@ -27,7 +27,8 @@ path, because it has no buffer tree before placement and its fanout to every
 control register would give a figure that says nothing about the logic. The
 script fails when ``check_setup`` finds an unclocked register, an
 unconstrained endpoint or a combinational loop, or when the worst setup slack
-is negative. Yosys does not read the constraints, so they change the timing
+is negative. The check runs before the reset is set false, so a register
+loaded from the reset alone (the APB ready) counts as constrained. Yosys does not read the constraints, so they change the timing
 figures but not the netlist.
 
 The port delays count from the clock pin of one register, which has no latency

@@ -35,15 +35,17 @@ set report_dir $::env(REPORTS_DIR)
 file mkdir $report_dir
 set status 0
 
-# the reset net has no buffer tree before placement, so only data paths are timed here
-if {[llength [get_ports -quiet i_rst_n]] > 0} {
-  set_false_path -from [get_ports i_rst_n]
-}
-
+# before the reset is set false below, so that a flop loaded from the reset alone (the APB
+# ready) still counts as constrained
 check_setup -verbose > $report_dir/synth_setup.txt
 if {[file size $report_dir/synth_setup.txt] > 0} {
   puts "synth $build: check_setup found problems, see synth_setup.txt"
   set status 1
+}
+
+# the reset net has no buffer tree before placement, so only data paths are timed here
+if {[llength [get_ports -quiet i_rst_n]] > 0} {
+  set_false_path -from [get_ports i_rst_n]
 }
 
 # a unit that becomes a timing model keeps its inside paths here, its ports are timed with the
