@@ -167,7 +167,7 @@ port's request lists, fence counts and read path, the zero-fill walkers, the
 pull network, the memory port's write path, the extent map and management, and
 neither build has been synthesized whole since. Each changed unit was
 synthesized alone with `make synth-unit` with no failing endpoint, management
-(large build, commit SYNTHCOMMIT) with 114,226 cells and 196.4 ps.
+(large build, commit 9b82e7f) with 114,226 cells and 196.4 ps.
 Details are in [Colima-PMC synthesis and timing](doc/synthesis.rst).
 
 `make gates` passed on the small build's netlist of commit 9472c2b (663,338
