@@ -38,8 +38,8 @@ coverage: test
 	python3 scripts/coverage.py $(BUILD)/test $(BUILD)/coverage/merged.dat $(BUILD)/coverage/report.txt
 
 elab: $(ELAB_BUILDS)
-	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/ready_paths.log -s scripts/ready_paths.ys && echo "elab: no path from an AR, AW or W payload input to ARREADY or AWREADY"
-	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/unit_paths.log -s scripts/unit_paths.ys && echo "elab: no path from a unit input to the pull, lookup, operation and done handshake outputs"
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/ready_paths.log -c scripts/unit_paths.tcl -- ready && echo "elab: no path from an AR, AW or W payload input to ARREADY or AWREADY"
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/unit_paths.log -c scripts/unit_paths.tcl -- units && echo "elab: no path from a unit input to the pull, lookup, operation and done handshake outputs"
 
 $(ELAB_BUILDS): elab-%:
 	@mkdir -p $(BUILD)/elab

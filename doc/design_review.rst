@@ -205,7 +205,7 @@ level, found the cases below.
        1 from the register, and the decode stage takes the allocated request
        directly, so a read still reaches the memory port in 8 cycles. A host
        can have 66 reads and 66 writes outstanding.
-     - ``make elab`` (``scripts/ready_paths.ys`` finds no payload input in
+     - ``make elab`` (``scripts/unit_paths.tcl`` finds no payload input in
        the cone of a ready), ``latency``, ``read_capacity``,
        ``clm_host_port_tb``
    * - 2

@@ -151,7 +151,7 @@ registered requests, and the host write buffers are read from that grant. The
 extent map's lookup ready, the maintenance engine's operation ready and
 management's done ready leave their units from registers, and the host port's
 busy bits enter the maintenance engine straight into registers. ``make elab``
-checks these ports with ``scripts/unit_paths.ys``, which fails where a path
+checks these ports with ``scripts/unit_paths.tcl``, which fails where a path
 from any input of the unit reaches one of them.
 
 For the return grant, ``make synth-unit UNIT=clm_mem_port_ret`` (constraints of

@@ -91,7 +91,7 @@ make lint test elab coverage formal mutants
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds | yes |
 | `make test` | unit testbenches and top-level tests listed in `dv/tests/cases`, built with coverage | yes |
-| `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net, on a path from a host's AR, AW or W payload to ARREADY or AWREADY, or on a path from a unit input to the handshake outputs listed in `scripts/unit_paths.ys` | yes |
+| `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net, on a path from a host's AR, AW or W payload to ARREADY or AWREADY, or on a path from a unit input to the handshake outputs listed in `scripts/unit_paths.tcl` | yes |
 | `make coverage` | merges the coverage of `make test` and checks lines, branches and the test plan's cover points | yes |
 | `make formal` | SymbiYosys proofs listed in [doc/formal.rst](doc/formal.rst) | yes |
 | `make mutants` | runs the 30 deliberate test bugs of `dv/tests/cases/mutants.tsv` against their tests | yes |
@@ -223,7 +223,7 @@ request lists have no passing layout.
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy`, which only `make eqy` runs, outside CI. At commit 14e69bc it proved 1,302 of 1,302 partitions in 187 s. |
-| Feedthrough paths not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but three feedthrough outputs still enter logic in their receiving unit before a register: the QoS allocation into the memory port's tracker, the return crossbar's grant into the memory port's return lists, and the crossbar's read data into the host port's read path, as [Colima-PMC layout](doc/layout.rst) lists. Those paths are covered neither by the unit layouts nor by a top-level run. The return grant alone needs 3,573 ps by the budget's split (`make synth-unit UNIT=clm_mem_port_ret`). The admission and zero-fill grant, the pull grant and the lookup, operation, done and busy handshakes start and end at registers. |
+| Feedthrough paths not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but three feedthrough outputs still enter logic in their receiving unit before a register: the QoS allocation into the memory port's tracker, the return crossbar's grant into the memory port's return lists, and the crossbar's read data into the host port's read path, as [Colima-PMC layout](doc/layout.rst) lists. Those paths are covered neither by the unit layouts nor by a top-level run. The return grant alone needs 3,573 ps by the budget's split (`make synth-unit UNIT=clm_mem_port_ret`). `scripts/unit_paths.tcl` holds a check that no input of the return crossbar reaches its grant, which fails on the current RTL and is therefore off (`set ret_grant 0`), so `make elab` does not make it. The admission and zero-fill grant, the pull grant and the lookup, operation, done and busy handshakes start and end at registers. |
 | QoS weights with more than one memory port | With two or more memory ports in use, a host's share of each port's reads follows the return crossbar's plain round-robin, not its weight: at 2:1:1:1 host 0 takes 25.2% of each port's reads against 40% (`qos_weight_ports`, both builds), and `qos_weight_reads` (both builds) and `qos_weight_rready` (small build) miss in the same way. A read holds its tracker entry and reorder line until it is returned, so the unweighted return order sets the shares. In writes only, the small build gives host 0 at weight 2 of 2:1:1:1 37.8% of each port against 38% to 42% (`qos_weight_writes`), with each port admitting 0.90 lines a cycle. |
 | Pipeline model past its time limit | `make model` stops `model/clm_pipe.m` at the five-minute limit of `model/run.sh` while it checks liveness, so the target fails. Run again without the limit, the model finds no error in 331,522 states in 538 s. |
 | Management synthesis check | `make synth-unit UNIT=clm_mgmt` ends in an error because the setup check before placement finds the data input of the PREADY register unconstrained. That register takes only the reset. |
