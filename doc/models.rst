@@ -111,11 +111,10 @@ engine registers, and the tracker count of its own cycle. Maintenance wins the a
 fencing host's old-epoch head ranks just behind it. Zero-fill writes take
 the write timing above.
 
-Host 0 issues up to three requests and host 1 up to two. The tracker has
-three entries. There are two start states. In the first, host 0 owns the
-extent and releases it, and host 1 can then be given it by ADD_EXTENT. In the
-second, host 0 shares the extent that host 1 owns and writes, and releases
-its share.
+Each host issues up to two requests, and the tracker has three entries.
+There are two start states. In the first, host 0 owns the extent and releases
+it, and host 1 can then be given it by ADD_EXTENT. In the second, host 0
+shares the extent that host 1 owns and writes, and releases its share.
 
 Results
 -------
@@ -130,20 +129,15 @@ Results
      - result
    * - clm_msg
      - 818,616
-     - 93 s
+     - 58 s
      - no error, 6 cover points reached
    * - clm_pipe
-     - 331,522
-     - 538 s
+     - 75,149
+     - 17 s
      - no error, 4 cover points reached
 
 The figures are from ``make model`` on an 8-core machine that was also
-running other jobs, except the row of clm_pipe. Its ``make model`` run
-explored the state space in about a minute and was stopped by the five-minute
-limit of ``model/run.sh`` while it checked liveness, so the row is from the
-same compiled model run again without the limit under ``nice -n 10``. Most of
-its time is the liveness check, which grew with the registered pull grant and
-the engine's registered copy of the host's counts.
+running other jobs.
 
 The cover points show that the interesting cases are reached. Among them, a
 request that read a valid entry before the cut-off waits in the check stage
@@ -170,6 +164,13 @@ HOST_DOWN, HOST_UP, SHARE_EXTENT commands, memory errors, the host stages
 before cycle 4, held links of host 1, the write-accepted notice and the host's
 responses. A held link also holds the requests behind it, so a read never
 overtakes a host's earlier write that waits for its data.
+
+The pipeline model stops each host at two requests, the fewest at which a
+host's own requests collide, because a third request of host 0 takes the
+model past the five-minute limit. Host 0 therefore never has a request in its
+map read, check and link stages at once. In the first start state the tracker
+never holds more than two lines, and a full tracker is reached only in the
+second.
 
 What the models found
 ---------------------

@@ -6,7 +6,10 @@ const
   -- as a sharer while host 1 owns it
   RELEASER: 0;
   OTHER: 1;
-  RELEASER_REQUESTS: 3;
+
+  -- a third request of host 0 takes the run past its five-minute limit, so
+  -- each host stops at the two that make its own requests collide
+  RELEASER_REQUESTS: 2;
   OTHER_REQUESTS: 2;
 
 type

@@ -225,7 +225,7 @@ request lists have no passing layout.
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy`, which only `make eqy` runs, outside CI. At commit 14e69bc it proved 1,302 of 1,302 partitions in 187 s. |
 | Feedthrough paths not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but three feedthrough outputs still enter logic in their receiving unit before a register: the QoS allocation into the memory port's tracker, the return crossbar's grant into the memory port's return lists, and the crossbar's read data into the host port's read path, as [Colima-PMC layout](doc/layout.rst) lists. Those paths are covered neither by the unit layouts nor by a top-level run. The return grant alone needs 3,573 ps by the budget's split (`make synth-unit UNIT=clm_mem_port_ret`). The admission and zero-fill grant, the pull grant and the lookup, operation, done and busy handshakes start and end at registers. |
 | QoS weights with more than one memory port | With two or more memory ports in use, a host's share of each port's reads follows the return crossbar's plain round-robin, not its weight: at 2:1:1:1 host 0 takes 25.2% of each port's reads against 40% (`qos_weight_ports`, both builds), and `qos_weight_reads` (both builds) and `qos_weight_rready` (small build) miss in the same way. A read holds its tracker entry and reorder line until it is returned, so the unweighted return order sets the shares. In writes only, the small build gives host 0 at weight 2 of 2:1:1:1 37.8% of each port against 38% to 42% (`qos_weight_writes`), with each port admitting 0.90 lines a cycle. |
-| Pipeline model past its time limit | `make model` stops `model/clm_pipe.m` at the five-minute limit of `model/run.sh` while it checks liveness, so the target fails. Run again without the limit, the model finds no error in 331,522 states in 538 s. |
+| Pipeline model at two requests a host | A third request of host 0 takes `model/clm_pipe.m` past the five-minute limit of `make model`, so each host issues two. Host 0 then never fills its map read, check and link stages at once, and the tracker is full only in the sharer start state. See [Protocol models](doc/models.rst). |
 | Management synthesis check | `make synth-unit UNIT=clm_mgmt` ends in an error because the setup check before placement finds the data input of the PREADY register unconstrained. That register takes only the reset. |
 | Fairness target with every memory port in use | A host in 256-byte reads at four times its share falls 25.4% short of it in the large build and up to 5.09% short in the small build (`fairness_ports_256`), because its 64 reorder lines carry only about 0.36 lines a cycle at the round trip it sees under that load. With 64-byte reads the target holds (`fairness_ports_64`). |
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
