@@ -49,6 +49,9 @@ module clm_mem_port
 
     // read return
     output logic      [NUM_HOSTS-1:0] o_ret_req,
+    output logic      [NUM_HOSTS-1:0] o_ret_single,
+    output logic                      o_ret_fill_valid,
+    output logic      [   HOST_W-1:0] o_ret_fill_host,
     input  logic                      i_ret_gnt_valid,
     input  logic      [   HOST_W-1:0] i_ret_gnt_host,
     output logic                      o_ret_valid,
@@ -130,6 +133,7 @@ module clm_mem_port
   // r and b, registered at the handshake
   logic                        r_valid_r;
   logic      [  TRK_IDX_W-1:0] r_idx_r;
+  logic      [     HOST_W-1:0] r_host_r;
   logic                        r_error_r;
   logic                        r_poison_r;
   logic      [     DATA_W-1:0] r_data_r;
@@ -138,7 +142,6 @@ module clm_mem_port
   logic                        b_error_r;
   logic                        r_stray_r;
   logic                        b_stray_r;
-  logic      [     HOST_W-1:0] r_host;
   logic      [      TAG_W-1:0] r_tag;
   logic      [    LINE_AW-1:0] r_line;
   logic      [     HOST_W-1:0] b_host;
@@ -308,6 +311,7 @@ module clm_mem_port
     if (i_rvalid) r_idx_r <= i_rid;
     if (i_bvalid) b_idx_r <= i_bid;
     if (r_take) begin
+      r_host_r   <= entry[i_rid].host;
       r_error_r  <= i_ruser || (i_rresp != RESP_OKAY);
       r_poison_r <= i_ruser;
       r_data_r   <= i_rdata;
@@ -335,6 +339,7 @@ module clm_mem_port
       .i_rst_n        (i_rst_n),
       .i_fill_valid   (r_valid_r),
       .i_fill_idx     (r_idx_r),
+      .i_fill_host    (r_host_r),
       .i_fill_error   (r_error_r),
       .i_fill_data    (r_data_r),
       .i_entry        (ret_entry),
@@ -343,6 +348,7 @@ module clm_mem_port
       .o_free_host    (ret_free_host),
       .o_free_epoch   (ret_free_epoch),
       .o_ret_req      (o_ret_req),
+      .o_ret_single   (o_ret_single),
       .i_ret_gnt_valid(i_ret_gnt_valid),
       .i_ret_gnt_host (i_ret_gnt_host),
       .o_ret_valid    (o_ret_valid),
@@ -350,13 +356,16 @@ module clm_mem_port
       .o_ret          (o_ret)
   );
 
+  // the filled line's host leaves from a register, as the return crossbar matches on it
+  assign o_ret_fill_valid = r_valid_r;
+  assign o_ret_fill_host = r_host_r;
+
   // zero-fill completion and error events
-  assign r_host  = entry[r_idx_r].host;
-  assign r_tag   = entry[r_idx_r].tag;
-  assign r_line  = entry[r_idx_r].line_addr;
-  assign b_host  = entry[b_idx_r].host;
-  assign b_tag   = entry[b_idx_r].tag;
-  assign b_line  = entry[b_idx_r].line_addr;
+  assign r_tag = entry[r_idx_r].tag;
+  assign r_line = entry[r_idx_r].line_addr;
+  assign b_host = entry[b_idx_r].host;
+  assign b_tag = entry[b_idx_r].tag;
+  assign b_line = entry[b_idx_r].line_addr;
   assign b_maint = entry[b_idx_r].maint;
 
   always_ff @(posedge i_clk) begin
@@ -374,7 +383,7 @@ module clm_mem_port
     if (b_valid_r) zero_error_r <= b_error_r;
     if (r_valid_r && r_error_r) begin
       log_evt_r[0].kind <= r_poison_r ? EVT_POISON : EVT_MEM_ERROR;
-      log_evt_r[0].host <= r_host;
+      log_evt_r[0].host <= r_host_r;
       log_evt_r[0].port <= PORT_INDEX;
       log_evt_r[0].id   <= AXI_ID_W'(r_tag);
       log_evt_r[0].addr <= HADDR_W'({r_line, LINE_OFF_W'(0)});
@@ -412,6 +421,19 @@ module clm_mem_port
 `ifndef SYNTHESIS
   // write-accepted notices sent, per entry
   logic [TRK_ENTRIES-1:0] check_notice_r;
+
+  // ready lines of the next cycle as the return crossbar foresees them
+  logic [  NUM_HOSTS-1:0] check_ret_req_nxt;
+  logic [  NUM_HOSTS-1:0] check_ret_req_nxt_r;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      check_ret_req_nxt[h] = (o_ret_fill_valid && (o_ret_fill_host == HOST_W'(h))) ||
+          (o_ret_req[h] && !(i_ret_gnt_valid && (i_ret_gnt_host == HOST_W'(h)) && o_ret_single[h]));
+    end
+  end
+
+  always_ff @(posedge i_clk) check_ret_req_nxt_r <= check_ret_req_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -469,6 +491,15 @@ module clm_mem_port
                    !entry[wack_idx].maint && (entry[wack_idx].host == o_wack.host) &&
                    (entry[wack_idx].tag == o_wack.tag) && (entry[wack_idx].slot == o_wack.slot))
   else $error("clm_mem_port: write-accepted notice for an entry not on the dram");
+  a_ret_foreseen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_ret_req == check_ret_req_nxt_r)
+  else $error("clm_mem_port: ready lines differ from the return crossbar's lookahead");
+  a_r_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   r_valid_r |-> r_host_r == entry[r_idx_r].host)
+  else $error("clm_mem_port: filled line's host differs from its entry");
   a_wack_before_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    b_valid_r && !entry[b_idx_r].maint |-> check_notice_r[b_idx_r])

@@ -146,6 +146,9 @@ module clm_pmc
   logic        [  NUM_PORTS-1:0][NUM_HOSTS-1:0][TRK_CNT_W-1:0] trk_occ;
   logic        [  NUM_PORTS-1:0][NUM_HOSTS-1:0][          1:0] trk_busy;
   logic        [  NUM_PORTS-1:0][NUM_HOSTS-1:0]                ret_req;
+  logic        [  NUM_PORTS-1:0][NUM_HOSTS-1:0]                ret_single;
+  logic        [  NUM_PORTS-1:0]                               ret_fill_valid;
+  logic        [  NUM_PORTS-1:0][   HOST_W-1:0]                ret_fill_host;
   logic        [  NUM_PORTS-1:0]                               ret_gnt_valid;
   logic        [  NUM_PORTS-1:0][   HOST_W-1:0]                ret_gnt_host;
   logic        [  NUM_PORTS-1:0]                               ret_valid;
@@ -375,6 +378,9 @@ module clm_pmc
         .i_rlast          (i_m_rlast[p]),
         .i_ruser          (i_m_ruser[p]),
         .o_ret_req        (ret_req[p]),
+        .o_ret_single     (ret_single[p]),
+        .o_ret_fill_valid (ret_fill_valid[p]),
+        .o_ret_fill_host  (ret_fill_host[p]),
         .i_ret_gnt_valid  (ret_gnt_valid[p]),
         .i_ret_gnt_host   (ret_gnt_host[p]),
         .o_ret_valid      (ret_valid[p]),
@@ -406,6 +412,9 @@ module clm_pmc
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_req       (ret_req),
+      .i_req_single(ret_single),
+      .i_fill_valid(ret_fill_valid),
+      .i_fill_host (ret_fill_host),
       .o_gnt_valid (ret_gnt_valid),
       .o_gnt_host  (ret_gnt_host),
       .i_ret_valid (ret_valid),

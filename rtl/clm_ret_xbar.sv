@@ -7,8 +7,11 @@ module clm_ret_xbar
     input logic i_clk,
     input logic i_rst_n,
 
-    // allocation
+    // allocation, from the ports' registered return lists
     input  logic [NUM_PORTS-1:0][NUM_HOSTS-1:0] i_req,
+    input  logic [NUM_PORTS-1:0][NUM_HOSTS-1:0] i_req_single,
+    input  logic [NUM_PORTS-1:0]                i_fill_valid,
+    input  logic [NUM_PORTS-1:0][   HOST_W-1:0] i_fill_host,
     output logic [NUM_PORTS-1:0]                o_gnt_valid,
     output logic [NUM_PORTS-1:0][   HOST_W-1:0] o_gnt_host,
 
@@ -23,9 +26,15 @@ module clm_ret_xbar
   localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int HOST_IDX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
 
-  // round-robin pointers as masks of the positions after the last winner
+  // round-robin pointers as masks of the positions after the last winner, already moved past
+  // the grant now on the outputs
   logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_mask_r;
   logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_mask_r;
+
+  // ready lines of the next cycle
+  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] granted;
+  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] filled;
+  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] req_nxt;
 
   // port side first choices
   logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_pick;
@@ -45,11 +54,17 @@ module clm_ret_xbar
   logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_accept;
   logic [NUM_PORTS-1:0][HOST_IDX_W-1:0] port_accept_host;
 
-  // data select, from the grant
-  logic [NUM_HOSTS-1:0]                 select_valid_r;
-  logic [NUM_HOSTS-1:0][PORT_IDX_W-1:0] select_port_r;
+  // grant, made a cycle ahead
+  logic [NUM_PORTS-1:0]                 gnt_valid_nxt;
+  logic [NUM_PORTS-1:0][    HOST_W-1:0] gnt_host_nxt;
   logic [NUM_PORTS-1:0]                 gnt_valid_r;
   logic [NUM_PORTS-1:0][    HOST_W-1:0] gnt_host_r;
+
+  // data select, with the grant and then with the data
+  logic [NUM_HOSTS-1:0]                 grant_select_valid_r;
+  logic [NUM_HOSTS-1:0][PORT_IDX_W-1:0] grant_select_port_r;
+  logic [NUM_HOSTS-1:0]                 select_valid_r;
+  logic [NUM_HOSTS-1:0][PORT_IDX_W-1:0] select_port_r;
 
   function automatic logic [NUM_HOSTS-1:0] pick_host(input logic [NUM_HOSTS-1:0] req,
                                                      input logic [NUM_HOSTS-1:0] mask);
@@ -65,10 +80,23 @@ module clm_ret_xbar
     return (masked != '0) ? (masked & (~masked + 1'b1)) : (req & (~req + 1'b1));
   endfunction
 
+  // A port's lists change at the end of this cycle by the line it fills and the line the grant
+  // on the outputs takes, so the matching below sees the lines the ports will hold when its
+  // grant reaches them.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        granted[p][h] = gnt_valid_r[p] && (gnt_host_r[p] == HOST_W'(h));
+        filled[p][h]  = i_fill_valid[p] && (i_fill_host[p] == HOST_W'(h));
+        req_nxt[p][h] = filled[p][h] || (i_req[p][h] && !(granted[p][h] && i_req_single[p][h]));
+      end
+    end
+  end
+
   // each port names its round-robin choice among the hosts it holds lines for
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_pick[p] = pick_host(i_req[p], port_mask_r[p]);
+      port_pick[p] = pick_host(req_nxt[p], port_mask_r[p]);
     end
   end
 
@@ -78,7 +106,7 @@ module clm_ret_xbar
     for (int h = 0; h < NUM_HOSTS; h++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         host_pickers[h][p] = port_pick[p][h];
-        host_ready[h][p]   = i_req[p][h];
+        host_ready[h][p]   = req_nxt[p][h];
       end
       host_picked[h] = (host_pickers[h] != '0);
       host_first[h]  = pick_port(host_pickers[h], host_mask_r[h]);
@@ -93,8 +121,8 @@ module clm_ret_xbar
       for (int h = 0; h < NUM_HOSTS; h++) begin
         port_offer[p][h] = host_grant[h][p];
       end
-      port_accept[p] = pick_host(port_offer[p], port_mask_r[p]);
-      o_gnt_valid[p] = (port_offer[p] != '0);
+      port_accept[p]   = pick_host(port_offer[p], port_mask_r[p]);
+      gnt_valid_nxt[p] = (port_offer[p] != '0);
     end
   end
 
@@ -104,7 +132,7 @@ module clm_ret_xbar
       for (int h = 0; h < NUM_HOSTS; h++) begin
         if (port_accept[p][h]) port_accept_host[p] = HOST_IDX_W'(h);
       end
-      o_gnt_host[p] = HOST_W'(port_accept_host[p]);
+      gnt_host_nxt[p] = HOST_W'(port_accept_host[p]);
     end
   end
 
@@ -126,7 +154,7 @@ module clm_ret_xbar
       host_mask_r <= '1;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (o_gnt_valid[p]) port_mask_r[p] <= ~((port_accept[p] << 1) - 1'b1);
+        if (gnt_valid_nxt[p]) port_mask_r[p] <= ~((port_accept[p] << 1) - 1'b1);
       end
       for (int h = 0; h < NUM_HOSTS; h++) begin
         if (host_matched[h]) host_mask_r[h] <= ~((host_grant[h] << 1) - 1'b1);
@@ -136,18 +164,24 @@ module clm_ret_xbar
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      select_valid_r <= '0;
-      gnt_valid_r    <= '0;
+      gnt_valid_r          <= '0;
+      grant_select_valid_r <= '0;
+      select_valid_r       <= '0;
     end else begin
-      select_valid_r <= host_matched;
-      gnt_valid_r    <= o_gnt_valid;
+      gnt_valid_r          <= gnt_valid_nxt;
+      grant_select_valid_r <= host_matched;
+      select_valid_r       <= grant_select_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    select_port_r <= host_grant_port;
-    gnt_host_r    <= o_gnt_host;
+    gnt_host_r          <= gnt_host_nxt;
+    grant_select_port_r <= host_grant_port;
+    select_port_r       <= grant_select_port_r;
   end
+
+  assign o_gnt_valid = gnt_valid_r;
+  assign o_gnt_host  = gnt_host_r;
 
   // return data mux
   always_comb begin
@@ -158,19 +192,34 @@ module clm_ret_xbar
   end
 
 `ifndef SYNTHESIS
-  logic [NUM_PORTS-1:0] check_ret_host;
-  logic [NUM_PORTS-1:0] check_gnt_req;
-  logic [NUM_HOSTS-1:0] check_host_once;
-  logic [NUM_HOSTS-1:0] check_select;
-  logic [NUM_PORTS-1:0] check_own_choice;
+  logic [NUM_PORTS-1:0]                check_ret_host;
+  logic [NUM_PORTS-1:0]                check_gnt_req;
+  logic [NUM_PORTS-1:0]                check_nxt_req;
+  logic [NUM_HOSTS-1:0]                check_host_once;
+  logic [NUM_HOSTS-1:0]                check_select;
+  logic [NUM_PORTS-1:0]                check_own_choice;
+  logic [NUM_PORTS-1:0]                check_data_valid_r;
+  logic [NUM_PORTS-1:0][   HOST_W-1:0] check_data_host_r;
+  logic [NUM_PORTS-1:0][NUM_HOSTS-1:0] check_req_nxt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) check_data_valid_r <= '0;
+    else check_data_valid_r <= gnt_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_data_host_r <= gnt_host_r;
+    check_req_nxt_r   <= req_nxt;
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      check_ret_host[p] = !gnt_valid_r[p] || (i_ret_host[p] == gnt_host_r[p]);
+      check_ret_host[p] = !check_data_valid_r[p] || (i_ret_host[p] == check_data_host_r[p]);
       check_own_choice[p] = ((port_offer[p] & port_pick[p]) == '0) ||
           (port_accept[p] == port_pick[p]);
-      check_gnt_req[p]  = !o_gnt_valid[p] || ((32'(o_gnt_host[p]) < NUM_HOSTS) &&
-                                              i_req[p][port_accept_host[p]]);
+      check_nxt_req[p] = !gnt_valid_nxt[p] || req_nxt[p][port_accept_host[p]];
+      check_gnt_req[p] = !o_gnt_valid[p] || ((32'(o_gnt_host[p]) < NUM_HOSTS) &&
+                                             i_req[p][o_gnt_host[p][HOST_IDX_W-1:0]]);
     end
     for (int h = 0; h < NUM_HOSTS; h++) begin
       check_select[h] = !host_matched[h] || port_accept[host_grant_port[h]][h];
@@ -194,14 +243,25 @@ module clm_ret_xbar
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     a_port_one_host :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(port_accept[p]));
+    a_fill_host :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_fill_valid[p] |-> (32'(i_fill_host[p]) < NUM_HOSTS));
   end
 
   a_own_choice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_own_choice == '1)
   else $error("clm_ret_xbar: port granted its own choice took another host");
+  a_nxt_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_nxt_req == '1)
+  else $error("clm_ret_xbar: grant made for a host the port will hold no line for");
   a_gnt_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_gnt_req == '1)
   else $error("clm_ret_xbar: grant for a host the port holds no line for");
+  a_req_foreseen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> i_req == check_req_nxt_r)
+  else $error("clm_ret_xbar: ready lines differ from those foreseen a cycle before");
   a_host_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_host_once == '1)
   else $error("clm_ret_xbar: two ports granted to one host");
@@ -209,7 +269,7 @@ module clm_ret_xbar
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_select == '1)
   else $error("clm_ret_xbar: data select differs from the accepted grant");
   a_data_follows_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret_valid == gnt_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret_valid == check_data_valid_r)
   else $error("clm_ret_xbar: return data without a grant in the cycle before");
   a_data_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_ret_host == '1)
