@@ -39,7 +39,7 @@ coverage: test
 
 elab: $(ELAB_BUILDS)
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/ready_paths.log -c scripts/unit_paths.tcl -- ready && echo "elab: no path from an AR, AW or W payload input to ARREADY or AWREADY"
-	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/unit_paths.log -c scripts/unit_paths.tcl -- units && echo "elab: no path from a unit input to the pull, lookup, operation and done handshake outputs"
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/unit_paths.log -c scripts/unit_paths.tcl -- units && echo "elab: no path from a unit input to the pull, lookup, operation, done and return grant outputs"
 
 $(ELAB_BUILDS): elab-%:
 	@mkdir -p $(BUILD)/elab

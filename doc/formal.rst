@@ -156,7 +156,13 @@ Properties
        one host by construction, because it names one host.
    * -
      - ``grant_requested``
-     - A port grants only a host it requests.
+     - A port grants only a host for which it holds a line when the grant
+       reaches it.
+   * -
+     - ``same_grant``
+     - Every grant equals that of a reference matching made in the cycle of
+       the grant on the lines the ports hold then, with each round-robin
+       pointer kept as the index of its last winner.
    * -
      - ``route``
      - A host's output is valid exactly in the cycle after a grant to it, and
@@ -368,15 +374,16 @@ not for its value in cycle 5.
      - 5 to 14 s
      - 0 to 2 s
    * - ``clm_ret_xbar small``
-     - 4 hosts, 2 ports, ``WAIT_BOUND`` 6
+     - 4 hosts, 2 ports, ``WAIT_BOUND`` 6, up to 3 lines a port and host
      - proved, induction depth 14
-     - 255 s
-     - 58 s
+     - 32 s
+     - not measured
    * - ``clm_ret_xbar large``
-     - 16 hosts, 8 ports, ``wait_bound`` not checked
+     - 16 hosts, 8 ports, ``wait_bound`` not checked, up to 3 lines a port
+       and host
      - proved, induction depth 3
-     - 542 s
-     - 225 s
+     - 413 s
+     - not measured
    * - ``clm_rr_arb n4``, ``n16``, ``n64``
      - 4, 16 and 64 requesters
      - proved, induction depth 2
@@ -421,17 +428,17 @@ not for its value in cycle 5.
 
 The run shared the machine with synthesis and layout jobs (a load average of
 about 30 on 8 cores) and took 918 s of wall-clock time, over the budget of
-about ten minutes. The tasks used 708 s of CPU time in all, and the longest
-task (``clm_ret_xbar large``) 225 s. On an otherwise idle machine the run is
-therefore expected to take about five minutes, but that figure was not
-measured. The return crossbar's bound of 6 cycles is tight at 4 hosts and 2
-ports, because a bounded run with ``WAIT_BOUND`` 5 finds a request that waits
-6 cycles.
+about ten minutes. The tasks used 708 s of CPU time in all. On an otherwise
+idle machine the run is therefore expected to take about five minutes, but
+that figure was not measured. The return crossbar's bound of 6 cycles is
+tight at 4 hosts and 2 ports, because a bounded run with ``WAIT_BOUND`` 5
+finds a request that waits 6 cycles.
 
-The rows for ``clm_extent_map``, ``clm_maint`` and ``clm_maint_fill`` are from
-runs of ``formal/run.sh``, the script of ``make formal``, with the job
-``clm_extent_map`` alone and then the jobs ``clm_maint`` and ``clm_maint_fill``
-alone, three tasks at a time, on a machine shared with other jobs.
+The rows for ``clm_extent_map``, ``clm_maint``, ``clm_maint_fill`` and
+``clm_ret_xbar`` are from runs of ``formal/run.sh``, the script of ``make
+formal``, with each of these jobs alone, on a machine shared with other jobs.
+The crossbar's wrapper counts the lines each port holds for each host (up to
+three) and drives the ready, single-line and fill inputs from those counts.
 
 The jobs below were run by ``make formal-deep`` with the same wrappers and
 assumptions, two tasks at a time, on the tracker of commit de79cd7, on a

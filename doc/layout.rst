@@ -123,19 +123,43 @@ plain buffers. A unit needs at least one register to be constrained this way.
 A feedthrough path is the only timing exception. It is written as a maximum
 delay of 5,000 ps from the inputs to the outputs, which counts both port
 delays, so that the unit keeps 1,250 ps between its pins. The exception holds
-only where both neighbors register the ports at either end of the path, which
-the top level must keep. The block does not keep it yet. Each feedthrough
-output below reaches logic in its receiving unit before a register, so the
-path takes part of the receiver's own share as well, and the unit layouts do
-not cover it.
+only where both neighbors register the ports at either end of the path. The
+feedthrough is timed on a virtual clock (``clk_feedthrough``) that carries the
+same port delays without the reference pin, and paths between it and ``clk``
+are false. On ``clk`` the input delay of such a path would carry the reference
+pin's propagated arrival and its output delay would not, so after clock tree
+synthesis the path would lose the insertion delay at the slow corner (260 ps
+on the QoS zero-fill grant to ``o_alloc``) and gain it in hold at the fast
+corner.
 
-=================================================  ==================  ================================================
-Feedthrough output                                 Receiving unit      Logic before the first register
-=================================================  ==================  ================================================
-``clm_qos`` ``o_alloc_valid``, ``o_alloc``         memory port         tracker hazard check, entry state, AR register
-``clm_ret_xbar`` ``o_gnt_valid``, ``o_gnt_host``   memory port         return lists, read buffer address, tracker frees
-``clm_ret_xbar`` ``o_host_valid``, ``o_host_ret``  host port           reorder queue and error state
-=================================================  ==================  ================================================
+The return path crosses three units within one cycle twice: the read line
+from the memory port through the crossbar's multiplexer into the host port's
+read path, and the crossbar's grant through the return lists' decode into the
+tracker's frees. The units at both ends keep their 40% and the top-level wires
+their 20%, and the steps between them are given the rest, so that each path
+adds up to one period. The return lists and the tracker sit side by side in
+the memory port, and the wire between them is given 10%.
+
+==========================  ===================================  ==============================================================
+Path                        Shares of the period                 Constraints
+==========================  ===================================  ==============================================================
+read line                   memory port 10%, wire 20%,           ``clm_mem_port_ret`` ``o_ret*`` output delay 2,812.5 ps,
+                            crossbar 10%, wire 20%,              ``clm_ret_xbar`` ``i_ret*`` to ``o_host_*`` within 312.5 ps,
+                            read path 40%                        ``clm_host_rd`` ``i_ret*`` input delay 1,875 ps
+return grant                crossbar 10%, wire 20%,              ``clm_ret_xbar`` ``o_gnt_*`` output delay 2,812.5 ps,
+                            return lists 20%, wire 10%,          ``clm_mem_port_ret`` ``i_ret_gnt_*`` input delay 937.5 ps and
+                            tracker 40%                          to ``o_free_*`` within 625 ps,
+                                                                 ``clm_tracker`` ``i_ret_free_*`` input delay 1,875 ps
+==========================  ===================================  ==============================================================
+
+The crossbar makes each grant a cycle ahead, on the lines that every memory
+port will hold when the grant reaches it. It forms them from the ports'
+registered ready and single-line flags, the line each port fills (whose host
+the memory port registers at the R handshake) and its own registered grant,
+and sends the grant and the data select from registers. The grants are those
+that the crossbar would make on the ports' lists in the cycle of the grant.
+The return lists keep each head's successor and the fields of each head line
+in registers, so a grant only selects among registers.
 
 The admissions of QoS (``o_adm_valid``, ``o_adm_last``) end in registers in the
 host port, and its zero-fill grant (``o_zero_grant``) ends in a register in
@@ -151,20 +175,17 @@ registered requests, and the host write buffers are read from that grant. The
 extent map's lookup ready, the maintenance engine's operation ready and
 management's done ready leave their units from registers, and the host port's
 busy bits enter the maintenance engine straight into registers. ``make elab``
-checks these ports with ``scripts/unit_paths.tcl``, which fails where a path
-from any input of the unit reaches one of them.
+checks these ports and the return grant with ``scripts/unit_paths.tcl``, which
+fails where a path from any input of the unit reaches one of them.
 
-For the return grant, ``make synth-unit UNIT=clm_mem_port_ret`` (constraints of
-commit c71b0de, RTL unchanged since) gives 1,064.6 ps
-from ``i_ret_gnt_host`` to the return list's head register before placement,
-so with two 625 ps wires and the crossbar's 1,250 ps the path needs 3,573 ps,
-more than the period. The feedthrough is timed on a virtual clock
-(``clk_feedthrough``) that carries the same port delays without the reference
-pin, and paths between it and ``clk`` are false. On ``clk`` the input delay of
-such a path would carry the reference pin's propagated arrival and its output
-delay would not, so after clock tree synthesis the path would lose the
-insertion delay at the slow corner (260 ps on the QoS zero-fill grant to
-``o_alloc``) and gain it in hold at the fast corner.
+The QoS allocation (``o_alloc_valid``, ``o_alloc``) is the one feedthrough
+whose receiver still uses it before a register: it enters the tracker's hazard
+check, entry state and AR register in the same cycle. In synthesis of the
+whole design the path from a host's queue head through QoS to the tracker's
+issue state was the worst between registers, with 608.5 ps of slack in the
+large build (commit 972ff86, no wire delay), so it uses 2,516.5 ps, and with
+the two top-level wires of 625 ps it needs 3,766.5 ps, 641.5 ps more than the
+period. The unit layouts do not cover it.
 
 A feedthrough bit must take at least 20 ps at the fast corner, the output
 minimum less the input minimum. With no input minimum, every bit of a

@@ -196,9 +196,18 @@ The RTL keeps these paths short in the following ways.
   prepared from the heads of the return lists, so a read's tracker entry can
   still be freed in its grant cycle. Freeing it a cycle later holds every
   read's entry a cycle longer, and the large build's ``release_load`` then
-  keeps 77.9% of a host's bandwidth against the 80% target. The paths from
-  ``i_ret_gnt_host`` keep at least 212.6 ps, and the memory port has 76,647
-  cells.
+  keeps 77.9% of a host's bandwidth against the 80% target. The return lists
+  keep each head's successor and the fields of each head line in registers,
+  so the grant selects among registers and reads the link array only for the
+  line after the successor. ``make synth-unit UNIT=clm_mem_port_ret
+  SYNTH_PARAMS='NUM_HOSTS 16'`` (commit 40c8bed) gives 8,571 cells, and its
+  worst path from the grant reaches ``head_next_r`` in 765.7 ps, where the
+  lists without these registers needed 1,163.8 ps to ``head_r``.
+* The return crossbar matches a cycle ahead, on the lines that the ports will
+  hold when its grant reaches them, and sends the grant from registers. Its
+  worst path at the large build runs from ``i_fill_host`` to ``host_mask_r``
+  with 117.6 ps of slack (``make synth-unit UNIT=clm_ret_xbar``, commit
+  40c8bed, 135,654 cells).
 * The extent map registers its update and ownership read data, which
   management reads a cycle later.
 * The host port registers the channel interleave on entry. Its read path keeps

@@ -1,9 +1,6 @@
 # input cone stops at flops and memories
 set stop {$dff,$dffe,$adff,$adffe,$sdff,$sdffe,$sdffce,$aldff,$aldffe,$dffsr,$dffsre,$dlatch,$adlatch,$dlatchsr,$ff,$memwr,$memwr_v2,$mem,$mem_v2}
 
-# the return crossbar still grants combinationally, so its check stays off until the grant is registered
-set ret_grant 0
-
 proc no_path {top params outputs count {sources w:i_*}} {
   yosys design -reset
   yosys read_slang -f rtl/clm_pmc.f --top $top {*}$params
@@ -41,11 +38,7 @@ switch [lindex $argv 0] {
     yosys select -assert-min 1 w:i_host_pend_busy %co1 c:* %i
     yosys select -assert-none w:i_host_pend_busy %co1 c:* %i {t:$sdff} %d
 
-    if {$ret_grant} {
-      no_path clm_ret_xbar {-G NUM_HOSTS=4 -G NUM_PORTS=2} {w:o_gnt_valid w:o_gnt_host} 2
-    } else {
-      puts "elab: return crossbar grant check off"
-    }
+    no_path clm_ret_xbar {-G NUM_HOSTS=4 -G NUM_PORTS=2} {w:o_gnt_valid w:o_gnt_host} 2
   }
   default {
     error "usage: yosys -c scripts/unit_paths.tcl -- ready|units"

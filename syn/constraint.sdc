@@ -49,11 +49,59 @@ set_input_delay -min $in_min -clock clk -reference_pin $reference $data_inputs
 set_output_delay -max $io_max -clock clk -reference_pin $reference [all_outputs]
 set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs]
 
+# return path
+# The return line leaves the memory port from registers and its read buffer, crosses the return
+# crossbar's multiplexer and enters the host port's read path within one cycle. The crossbar's
+# registered grant likewise crosses the return lists' decode and reaches the tracker's frees. The
+# units at both ends keep their 40% and the top-level wires their 20%, so the line and the grant
+# must leave their registers within a tenth of the period and the multiplexer must cross within
+# a tenth. The decode gets a fifth, because the return lists and the tracker sit side by side in
+# the memory port and their wire is given a tenth.
+set drive_share [expr {0.1 * $clk_period}]
+set inner_in {}
+set inner_out {}
+set inner_from {}
+set inner_to {}
+set inner_share 0
+switch $::env(DESIGN_NAME) {
+  clm_mem_port_ret {
+    set inner_in {i_ret_gnt_valid i_ret_gnt_host}
+    set inner_out {o_ret_valid o_ret_host o_ret}
+    set inner_from $inner_in
+    set inner_to {o_free_valid o_free_idx o_free_host o_free_epoch}
+    set inner_share [expr {0.2 * $clk_period}]
+  }
+  clm_ret_xbar {
+    set inner_out {o_gnt_valid o_gnt_host}
+    set inner_from {i_ret_valid i_ret_host i_ret}
+    set inner_to {o_host_valid o_host_ret}
+    set inner_share [expr {0.1 * $clk_period}]
+  }
+}
+if {[llength $inner_in] > 0} {
+  set_input_delay -max [expr {$drive_share + $wire_share}] -clock clk -reference_pin $reference \
+    [get_ports $inner_in]
+}
+if {[llength $inner_out] > 0} {
+  set_output_delay -max [expr {$clk_period - $drive_share}] -clock clk -reference_pin $reference \
+    [get_ports $inner_out]
+}
+
 # A path from an input straight to an output crosses the unit within the cycle (a crossbar or an
 # arbiter grant). It is taken between registered ports of both neighbors, so it gets one unit
 # share of its own, and the max delay counts the port delays as well.
 set feedthrough_share $unit_share
-set_max_delay [expr {2 * $io_max + $feedthrough_share}] -from $data_inputs -to [all_outputs]
+set through_from {}
+foreach port $data_inputs {
+  if {[lsearch -exact $inner_from [regsub {\[.*} [get_name $port] {}]] < 0} {
+    lappend through_from $port
+  }
+}
+set_max_delay [expr {2 * $io_max + $feedthrough_share}] -from $through_from -to [all_outputs]
+if {[llength $inner_from] > 0} {
+  set_max_delay [expr {2 * $io_max + $inner_share}] -from [get_ports $inner_from] \
+    -to [get_ports $inner_to]
+}
 
 # feedthrough clock
 # On clk a feedthrough path would carry the reference pin's clock arrival in its input delay but

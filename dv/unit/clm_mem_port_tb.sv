@@ -49,6 +49,9 @@ module clm_mem_port_tb;
   logic                                     i_rlast;
   logic                                     i_ruser;
   logic      [NUM_HOSTS-1:0]                o_ret_req;
+  logic      [NUM_HOSTS-1:0]                o_ret_single;
+  logic                                     o_ret_fill_valid;
+  logic      [   HOST_W-1:0]                o_ret_fill_host;
   logic                                     i_ret_gnt_valid;
   logic      [   HOST_W-1:0]                i_ret_gnt_host;
   logic                                     o_ret_valid;
@@ -113,6 +116,9 @@ module clm_mem_port_tb;
       .i_rlast          (i_rlast),
       .i_ruser          (i_ruser),
       .o_ret_req        (o_ret_req),
+      .o_ret_single     (o_ret_single),
+      .o_ret_fill_valid (o_ret_fill_valid),
+      .o_ret_fill_host  (o_ret_fill_host),
       .i_ret_gnt_valid  (i_ret_gnt_valid),
       .i_ret_gnt_host   (i_ret_gnt_host),
       .o_ret_valid      (o_ret_valid),

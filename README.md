@@ -144,7 +144,7 @@ and `host_down_tail_prompt`, both of `qos_weight_reads`, and the small rows of
 | Test plan cover points | every point hit | 159 of 159 | `make coverage` |
 | Formal proofs | every task passes | 23 of 23 tasks | `make formal` |
 | Deliberate test bugs | every enabled row killed, at most two waived | 28 killed, 2 survivors waived (m06, m15) | `make mutants` |
-| No latch, loop, undriven or multiply driven net, and no path from a unit input to the pull, lookup, operation and done handshake outputs | none | none in either build | `make elab` |
+| No latch, loop, undriven or multiply driven net, and no path from a unit input to the pull, lookup, operation, done and return grant outputs | none | none in either build | `make elab` |
 
 Coverage counts the RTL under `rtl/` only. Assertions and other code under
 `ifndef SYNTHESIS` are left out, and so is the one branch arm listed with its
@@ -222,7 +222,7 @@ request lists have no passing layout.
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy`, which only `make eqy` runs, outside CI. At commit 14e69bc it proved 1,302 of 1,302 partitions in 187 s. |
-| Feedthrough paths not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but three feedthrough outputs still enter logic in their receiving unit before a register: the QoS allocation into the memory port's tracker, the return crossbar's grant into the memory port's return lists, and the crossbar's read data into the host port's read path, as [Colima-PMC layout](doc/layout.rst) lists. Those paths are covered neither by the unit layouts nor by a top-level run. The return grant alone needs 3,573 ps by the budget's split (`make synth-unit UNIT=clm_mem_port_ret`). `scripts/unit_paths.tcl` holds a check that no input of the return crossbar reaches its grant, which fails on the current RTL and is therefore off (`set ret_grant 0`), so `make elab` does not make it. The admission and zero-fill grant, the pull grant and the lookup, operation, done and busy handshakes start and end at registers. |
+| Allocation path not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but the QoS allocation still enters the memory port's tracker hazard check, entry state and AR register before a register. In synthesis of the whole large build (commit 972ff86, no wire delay) the path from a queue head through QoS to the tracker's issue state used 2,516.5 ps, so with the budget's two top-level wires it needs 3,766.5 ps against the 3,125 ps period. Neither the unit layouts nor a top-level run cover it. The return path is signed off by the shares in [Colima-PMC layout](doc/layout.rst), and the admission and zero-fill grant, the pull and return grants and the lookup, operation, done and busy handshakes start and end at registers. |
 | QoS weights with more than one memory port | With two or more memory ports in use, a host's share of each port's reads follows the return crossbar's plain round-robin, not its weight: at 2:1:1:1 host 0 takes 25.2% of each port's reads against 40% (`qos_weight_ports`, both builds), and `qos_weight_reads` (both builds) and `qos_weight_rready` (small build) miss in the same way. A read holds its tracker entry and reorder line until it is returned, so the unweighted return order sets the shares. In writes only, the small build gives host 0 at weight 2 of 2:1:1:1 37.8% of each port against 38% to 42% (`qos_weight_writes`), with each port admitting 0.90 lines a cycle. |
 | Pipeline model at two requests a host | A third request of host 0 takes `model/clm_pipe.m` past the five-minute limit of `make model`, so each host issues two. Host 0 then never fills its map read, check and link stages at once, and the tracker is full only in the sharer start state. See [Protocol models](doc/models.rst). |
 | Fairness target with every memory port in use | A host in 256-byte reads at four times its share falls 25% to 30% short of it in the large build, depending on the traffic and the alignment of its bursts, and up to 5.09% short in the small build (`fairness_ports_256` measures one pattern of each). Its 64 reorder lines carry only about 0.33 to 0.37 lines a cycle at the round trip it sees under that load. With 64-byte reads the target holds (`fairness_ports_64`). |
