@@ -324,3 +324,22 @@ level, found the cases below.
        51 now takes its full share and leaves the other hosts at the 80%
        bound.
      - ``qos_zero_share``, ``clm_port_arb_tb``
+   * - 15
+     - The layout gave a unit's input-to-output path one unit share on the
+       premise that both neighbors register its ends, but the return grant
+       ran from a memory port's lists through the return crossbar's arbiter
+       into the memory port's list heads and tracker frees in one cycle, and
+       the read line from the crossbar's multiplexer into the host port's
+       read path before a register. By the budget's split the grant needed
+       3,573 ps.
+     - medium
+     - The crossbar matches a cycle ahead, on the lines the ports will hold
+       when its grant reaches them, and sends the grant from registers, with
+       the same grants as before. The return lists keep each head's
+       successor and fields in registers. The constraints give the inner
+       steps of both return paths their shares, so that each adds up to one
+       period. The QoS allocation into the tracker is not fixed and is a
+       known issue.
+     - ``make elab`` (``scripts/unit_paths.tcl`` finds no input in the cone
+       of the grant), ``formal/clm_ret_xbar.sby`` (``same_grant``),
+       ``make pnr-clm_ret_xbar``, ``make pnr-clm_mem_port_ret``
