@@ -59,6 +59,10 @@ UTILIZATION_clm_extent_map = 55
 # macros (PDN-0179), and at 36% it can.
 UTILIZATION_clm_host_rd = 36
 
+# At 40% the return path's head registers leave global routing over capacity in M3, M5 and M7
+# around its read buffer macros.
+UTILIZATION_clm_mem_port_ret = 35
+
 # The extent map's macros are placed in two rows by syn/extent_map_macros.tcl, in the order the
 # flow's macro placer chose for them. Each row stands 8 um off the core edge, so that the output
 # buffers of o_lk_entry sit beside the read-data end of their macro instead of in the channel
