@@ -164,6 +164,10 @@ Properties
        the grant on the lines the ports hold then, with each round-robin
        pointer kept as the index of its last winner.
    * -
+     - ``same_onehot``
+     - Each port's one-hot grant has exactly the bit of its granted host set,
+       and no bit without a grant.
+   * -
      - ``route``
      - A host's output is valid exactly in the cycle after a grant to it, and
        carries the granting port's line.
@@ -376,13 +380,13 @@ not for its value in cycle 5.
    * - ``clm_ret_xbar small``
      - 4 hosts, 2 ports, ``WAIT_BOUND`` 6, up to 3 lines a port and host
      - proved, induction depth 14
-     - 32 s
+     - 30 s
      - not measured
    * - ``clm_ret_xbar large``
      - 16 hosts, 8 ports, ``wait_bound`` not checked, up to 3 lines a port
        and host
      - proved, induction depth 3
-     - 413 s
+     - 373 s
      - not measured
    * - ``clm_rr_arb n4``, ``n16``, ``n64``
      - 4, 16 and 64 requesters

@@ -134,10 +134,10 @@ corner.
 
 The return path crosses three units within one cycle twice: the read line
 from the memory port through the crossbar's multiplexer into the host port's
-read path, and the crossbar's grant through the return lists' decode into the
-tracker's frees. The units at both ends keep their 40% and the top-level wires
-their 20%, and the steps between them are given the rest, so that each path
-adds up to one period. The return lists and the tracker sit side by side in
+read path, and the crossbar's grant through the return lists' head select into
+the tracker's frees. The units at both ends keep their 40% and the top-level
+wires their 20%, and the steps between them are given the rest, so that each
+path adds up to one period. The return lists and the tracker sit side by side in
 the memory port, and the wire between them is given 10%.
 
 ==========================  ===================================  ==============================================================
@@ -159,7 +159,9 @@ the memory port registers at the R handshake) and its own registered grant,
 and sends the grant and the data select from registers. The grants are those
 that the crossbar would make on the ports' lists in the cycle of the grant.
 The return lists keep each head's successor and the fields of each head line
-in registers, so a grant only selects among registers.
+in registers, so a grant only selects among registers. The crossbar sends each
+port's grant both as a host index and one-hot, and the return lists select the
+head line with the one-hot bits, so no grant wire loads a whole multiplexer.
 
 The admissions of QoS (``o_adm_valid``, ``o_adm_last``) end in registers in the
 host port, and its zero-fill grant (``o_zero_grant``) ends in a register in

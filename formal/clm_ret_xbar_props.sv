@@ -28,6 +28,7 @@ module clm_ret_xbar_props
   logic      [NUM_PORTS-1:0][NUM_HOSTS-1:0] req_single;
   logic      [NUM_PORTS-1:0]                gnt_valid;
   logic      [NUM_PORTS-1:0][   HOST_W-1:0] gnt_host;
+  logic      [NUM_PORTS-1:0][NUM_HOSTS-1:0] gnt_onehot;
   logic      [NUM_PORTS-1:0]                ret_valid;
   logic      [NUM_PORTS-1:0][   HOST_W-1:0] ret_host;
   logic      [NUM_HOSTS-1:0]                host_valid;
@@ -45,6 +46,7 @@ module clm_ret_xbar_props
       .i_fill_host (i_fill_host),
       .o_gnt_valid (gnt_valid),
       .o_gnt_host  (gnt_host),
+      .o_gnt_onehot(gnt_onehot),
       .i_ret_valid (ret_valid),
       .i_ret_host  (ret_host),
       .i_ret       (i_ret),
@@ -177,6 +179,7 @@ module clm_ret_xbar_props
   // grants seen per host: ports granting it now, and the port that granted it last cycle
   logic      [NUM_HOSTS-1:0][NUM_PORTS-1:0] host_grants;
   logic      [NUM_PORTS-1:0]                granted_pair;
+  logic      [NUM_PORTS-1:0]                same_onehot;
   logic      [NUM_HOSTS-1:0]                expect_valid;
   ret_line_t [NUM_HOSTS-1:0]                expect_ret;
   logic      [NUM_HOSTS-1:0]                host_single;
@@ -192,6 +195,7 @@ module clm_ret_xbar_props
     for (int p = 0; p < NUM_PORTS; p++) begin
       granted_pair[p] = !gnt_valid[p] || ((32'(gnt_host[p]) < NUM_HOSTS) &&
                                           req[p][gnt_host[p][HOST_IDX_W-1:0]]);
+      same_onehot[p] = (gnt_onehot[p] == granted[p]);
     end
     expect_valid = '0;
     expect_ret   = '0;
@@ -288,6 +292,8 @@ module clm_ret_xbar_props
   assert property (@(posedge i_clk) !i_rst_n || (granted_pair == '1));
   f_same_grant :
   assert property (@(posedge i_clk) !i_rst_n || (same_grant == '1));
+  f_same_onehot :
+  assert property (@(posedge i_clk) !i_rst_n || (same_onehot == '1));
 
   // data reaches the granted host in the next cycle
   f_route :
@@ -323,6 +329,8 @@ module clm_ret_xbar_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) granted_pair == '1);
   a_same_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) same_grant == '1);
+  a_same_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) same_onehot == '1);
   a_route :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> route_ok == '1);
   a_wait_bound :

@@ -54,6 +54,7 @@ module clm_mem_port
     output logic      [   HOST_W-1:0] o_ret_fill_host,
     input  logic                      i_ret_gnt_valid,
     input  logic      [   HOST_W-1:0] i_ret_gnt_host,
+    input  logic      [NUM_HOSTS-1:0] i_ret_gnt_onehot,
     output logic                      o_ret_valid,
     output logic      [   HOST_W-1:0] o_ret_host,
     output ret_line_t                 o_ret,
@@ -335,25 +336,26 @@ module clm_mem_port
   clm_mem_port_ret #(
       .NUM_HOSTS(NUM_HOSTS)
   ) u_return (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_fill_valid   (r_valid_r),
-      .i_fill_idx     (r_idx_r),
-      .i_fill_host    (r_host_r),
-      .i_fill_error   (r_error_r),
-      .i_fill_data    (r_data_r),
-      .i_entry        (ret_entry),
-      .o_free_valid   (ret_free_valid),
-      .o_free_idx     (ret_free_idx),
-      .o_free_host    (ret_free_host),
-      .o_free_epoch   (ret_free_epoch),
-      .o_ret_req      (o_ret_req),
-      .o_ret_single   (o_ret_single),
-      .i_ret_gnt_valid(i_ret_gnt_valid),
-      .i_ret_gnt_host (i_ret_gnt_host),
-      .o_ret_valid    (o_ret_valid),
-      .o_ret_host     (o_ret_host),
-      .o_ret          (o_ret)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_fill_valid    (r_valid_r),
+      .i_fill_idx      (r_idx_r),
+      .i_fill_host     (r_host_r),
+      .i_fill_error    (r_error_r),
+      .i_fill_data     (r_data_r),
+      .i_entry         (ret_entry),
+      .o_free_valid    (ret_free_valid),
+      .o_free_idx      (ret_free_idx),
+      .o_free_host     (ret_free_host),
+      .o_free_epoch    (ret_free_epoch),
+      .o_ret_req       (o_ret_req),
+      .o_ret_single    (o_ret_single),
+      .i_ret_gnt_valid (i_ret_gnt_valid),
+      .i_ret_gnt_host  (i_ret_gnt_host),
+      .i_ret_gnt_onehot(i_ret_gnt_onehot),
+      .o_ret_valid     (o_ret_valid),
+      .o_ret_host      (o_ret_host),
+      .o_ret           (o_ret)
   );
 
   // the filled line's host leaves from a register, as the return crossbar matches on it

@@ -25,6 +25,7 @@ module clm_mem_port_ret
     output logic      [NUM_HOSTS-1:0] o_ret_single,
     input  logic                      i_ret_gnt_valid,
     input  logic      [   HOST_W-1:0] i_ret_gnt_host,
+    input  logic      [NUM_HOSTS-1:0] i_ret_gnt_onehot,
     output logic                      o_ret_valid,
     output logic      [   HOST_W-1:0] o_ret_host,
     output ret_line_t                 o_ret
@@ -63,31 +64,33 @@ module clm_mem_port_ret
   logic [    LEVEL_W-1:0]                ret_level_r;
   logic                                  ret_error_r;
 
-  assign pop_idx = head_r[i_ret_gnt_host];
-
   // list update
-  logic [NUM_HOSTS-1:0] push_host;
-  logic [NUM_HOSTS-1:0] pop_host;
-  logic [NUM_HOSTS-1:0] last_line;
-  logic                 fill_link;
+  logic [  NUM_HOSTS-1:0]                push_host;
+  logic [  NUM_HOSTS-1:0]                pop_host;
+  logic [  NUM_HOSTS-1:0]                last_line;
+  logic                                  fill_link;
+
+  // The one-hot grant is used without the valid, because the crossbar resets it and holds it at
+  // zero while it makes no grant. The binary host is kept for the frees and the held return host.
+  assign pop_host = i_ret_gnt_onehot;
 
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
       push_host[h] = i_fill_valid && (i_fill_host == HOST_W'(h));
-      pop_host[h]  = i_ret_gnt_valid && (i_ret_gnt_host == HOST_W'(h));
       last_line[h] = (head_r[h] == tail_r[h]);
     end
   end
 
-  // The other head registers are selected by the decoded grant, so that the grant's own wires
-  // load only the head index on its way to the tracker frees.
+  // head line select
   always_comb begin
+    pop_idx   = '0;
     pop_next  = '0;
     pop_tag   = '0;
     pop_slot  = '0;
     pop_level = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (pop_host[h]) begin
+        pop_idx   = pop_idx | head_r[h];
         pop_next  = pop_next | head_next_r[h];
         pop_tag   = pop_tag | head_tag_r[h];
         pop_slot  = pop_slot | head_slot_r[h];
@@ -201,6 +204,12 @@ module clm_mem_port_ret
                    i_ret_gnt_valid |-> (32'(i_ret_gnt_host) < NUM_HOSTS) &&
                    ((pop_host & ready_r) != '0))
   else $error("clm_mem_port_ret: grant for a host with no ready line");
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_grant_check
+    a_grant_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_ret_gnt_onehot[h] == (i_ret_gnt_valid && (i_ret_gnt_host == HOST_W'(h))))
+    else $error("clm_mem_port_ret: one-hot grant differs from the binary grant at host %0d", h);
+  end
   a_fill_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_fill_valid |-> (32'(i_fill_host) < NUM_HOSTS) &&

@@ -151,6 +151,7 @@ module clm_pmc
   logic        [  NUM_PORTS-1:0][   HOST_W-1:0]                ret_fill_host;
   logic        [  NUM_PORTS-1:0]                               ret_gnt_valid;
   logic        [  NUM_PORTS-1:0][   HOST_W-1:0]                ret_gnt_host;
+  logic        [  NUM_PORTS-1:0][NUM_HOSTS-1:0]                ret_gnt_onehot;
   logic        [  NUM_PORTS-1:0]                               ret_valid;
   logic        [  NUM_PORTS-1:0][   HOST_W-1:0]                ret_host;
   ret_line_t   [  NUM_PORTS-1:0]                               ret;
@@ -383,6 +384,7 @@ module clm_pmc
         .o_ret_fill_host  (ret_fill_host[p]),
         .i_ret_gnt_valid  (ret_gnt_valid[p]),
         .i_ret_gnt_host   (ret_gnt_host[p]),
+        .i_ret_gnt_onehot (ret_gnt_onehot[p]),
         .o_ret_valid      (ret_valid[p]),
         .o_ret_host       (ret_host[p]),
         .o_ret            (ret[p]),
@@ -417,6 +419,7 @@ module clm_pmc
       .i_fill_host (ret_fill_host),
       .o_gnt_valid (ret_gnt_valid),
       .o_gnt_host  (ret_gnt_host),
+      .o_gnt_onehot(ret_gnt_onehot),
       .i_ret_valid (ret_valid),
       .i_ret_host  (ret_host),
       .i_ret       (ret),

@@ -14,6 +14,7 @@ module clm_ret_xbar
     input  logic [NUM_PORTS-1:0][   HOST_W-1:0] i_fill_host,
     output logic [NUM_PORTS-1:0]                o_gnt_valid,
     output logic [NUM_PORTS-1:0][   HOST_W-1:0] o_gnt_host,
+    output logic [NUM_PORTS-1:0][NUM_HOSTS-1:0] o_gnt_onehot,
 
     // data, the cycle after the grant
     input  logic      [NUM_PORTS-1:0]             i_ret_valid,
@@ -59,6 +60,7 @@ module clm_ret_xbar
   logic [NUM_PORTS-1:0][    HOST_W-1:0] gnt_host_nxt;
   logic [NUM_PORTS-1:0]                 gnt_valid_r;
   logic [NUM_PORTS-1:0][    HOST_W-1:0] gnt_host_r;
+  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] gnt_onehot_r;
 
   // data select, with the grant and then with the data
   logic [NUM_HOSTS-1:0]                 grant_select_valid_r;
@@ -165,10 +167,12 @@ module clm_ret_xbar
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gnt_valid_r          <= '0;
+      gnt_onehot_r         <= '0;
       grant_select_valid_r <= '0;
       select_valid_r       <= '0;
     end else begin
       gnt_valid_r          <= gnt_valid_nxt;
+      gnt_onehot_r         <= port_accept;
       grant_select_valid_r <= host_matched;
       select_valid_r       <= grant_select_valid_r;
     end
@@ -180,8 +184,11 @@ module clm_ret_xbar
     select_port_r       <= grant_select_port_r;
   end
 
-  assign o_gnt_valid = gnt_valid_r;
-  assign o_gnt_host  = gnt_host_r;
+  // The grant also leaves one-hot, so that no binary grant bit drives the memory port's whole
+  // head multiplexer.
+  assign o_gnt_valid  = gnt_valid_r;
+  assign o_gnt_host   = gnt_host_r;
+  assign o_gnt_onehot = gnt_onehot_r;
 
   // return data mux
   always_comb begin
@@ -194,6 +201,7 @@ module clm_ret_xbar
 `ifndef SYNTHESIS
   logic [NUM_PORTS-1:0]                check_ret_host;
   logic [NUM_PORTS-1:0]                check_gnt_req;
+  logic [NUM_PORTS-1:0]                check_gnt_onehot;
   logic [NUM_PORTS-1:0]                check_nxt_req;
   logic [NUM_HOSTS-1:0]                check_host_once;
   logic [NUM_HOSTS-1:0]                check_select;
@@ -220,6 +228,12 @@ module clm_ret_xbar
       check_nxt_req[p] = !gnt_valid_nxt[p] || req_nxt[p][port_accept_host[p]];
       check_gnt_req[p] = !o_gnt_valid[p] || ((32'(o_gnt_host[p]) < NUM_HOSTS) &&
                                              i_req[p][o_gnt_host[p][HOST_IDX_W-1:0]]);
+      check_gnt_onehot[p] = 1'b1;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (o_gnt_onehot[p][h] != (o_gnt_valid[p] && (o_gnt_host[p] == HOST_W'(h)))) begin
+          check_gnt_onehot[p] = 1'b0;
+        end
+      end
     end
     for (int h = 0; h < NUM_HOSTS; h++) begin
       check_select[h] = !host_matched[h] || port_accept[host_grant_port[h]][h];
@@ -257,6 +271,9 @@ module clm_ret_xbar
   a_gnt_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_gnt_req == '1)
   else $error("clm_ret_xbar: grant for a host the port holds no line for");
+  a_gnt_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_gnt_onehot == '1)
+  else $error("clm_ret_xbar: one-hot grant differs from the binary grant");
   a_req_foreseen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n

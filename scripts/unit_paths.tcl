@@ -38,7 +38,7 @@ switch [lindex $argv 0] {
     yosys select -assert-min 1 w:i_host_pend_busy %co1 c:* %i
     yosys select -assert-none w:i_host_pend_busy %co1 c:* %i {t:$sdff} %d
 
-    no_path clm_ret_xbar {-G NUM_HOSTS=4 -G NUM_PORTS=2} {w:o_gnt_valid w:o_gnt_host} 2
+    no_path clm_ret_xbar {-G NUM_HOSTS=4 -G NUM_PORTS=2} {w:o_gnt_valid w:o_gnt_host w:o_gnt_onehot} 3
   }
   default {
     error "usage: yosys -c scripts/unit_paths.tcl -- ready|units"

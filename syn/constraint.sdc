@@ -52,11 +52,11 @@ set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs
 # return path
 # The return line leaves the memory port from registers and its read buffer, crosses the return
 # crossbar's multiplexer and enters the host port's read path within one cycle. The crossbar's
-# registered grant likewise crosses the return lists' decode and reaches the tracker's frees. The
-# units at both ends keep their 40% and the top-level wires their 20%, so the line and the grant
-# must leave their registers within a tenth of the period and the multiplexer must cross within
-# a tenth. The decode gets a fifth, because the return lists and the tracker sit side by side in
-# the memory port and their wire is given a tenth.
+# registered grant likewise crosses the return lists' head select and reaches the tracker's
+# frees. The units at both ends keep their 40% and the top-level wires their 20%, so the line and
+# the grant must leave their registers within a tenth of the period and the multiplexer must
+# cross within a tenth. The head select gets a fifth, because the return lists and the tracker
+# sit side by side in the memory port and their wire is given a tenth.
 set drive_share [expr {0.1 * $clk_period}]
 set inner_in {}
 set inner_out {}
@@ -65,14 +65,14 @@ set inner_to {}
 set inner_share 0
 switch $::env(DESIGN_NAME) {
   clm_mem_port_ret {
-    set inner_in {i_ret_gnt_valid i_ret_gnt_host}
+    set inner_in {i_ret_gnt_valid i_ret_gnt_host i_ret_gnt_onehot}
     set inner_out {o_ret_valid o_ret_host o_ret}
     set inner_from $inner_in
     set inner_to {o_free_valid o_free_idx o_free_host o_free_epoch}
     set inner_share [expr {0.2 * $clk_period}]
   }
   clm_ret_xbar {
-    set inner_out {o_gnt_valid o_gnt_host}
+    set inner_out {o_gnt_valid o_gnt_host o_gnt_onehot}
     set inner_from {i_ret_valid i_ret_host i_ret}
     set inner_to {o_host_valid o_host_ret}
     set inner_share [expr {0.1 * $clk_period}]

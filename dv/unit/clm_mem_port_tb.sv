@@ -54,6 +54,7 @@ module clm_mem_port_tb;
   logic      [   HOST_W-1:0]                o_ret_fill_host;
   logic                                     i_ret_gnt_valid;
   logic      [   HOST_W-1:0]                i_ret_gnt_host;
+  logic      [NUM_HOSTS-1:0]                i_ret_gnt_onehot;
   logic                                     o_ret_valid;
   logic      [   HOST_W-1:0]                o_ret_host;
   ret_line_t                                o_ret;
@@ -121,6 +122,7 @@ module clm_mem_port_tb;
       .o_ret_fill_host  (o_ret_fill_host),
       .i_ret_gnt_valid  (i_ret_gnt_valid),
       .i_ret_gnt_host   (i_ret_gnt_host),
+      .i_ret_gnt_onehot (i_ret_gnt_onehot),
       .o_ret_valid      (o_ret_valid),
       .o_ret_host       (o_ret_host),
       .o_ret            (o_ret),
@@ -637,8 +639,10 @@ module clm_mem_port_tb;
       gnt = 1'b1;
       gnt_host = cand[$urandom_range(cand.size()-1)];
     end
-    i_ret_gnt_valid = gnt;
-    i_ret_gnt_host = HOST_W'(gnt_host);
+    i_ret_gnt_valid  = gnt;
+    i_ret_gnt_host   = HOST_W'(gnt_host);
+    i_ret_gnt_onehot = '0;
+    if (gnt) i_ret_gnt_onehot[gnt_host] = 1'b1;
 
     // the grant of last cycle's request, and a grant for the request offered now: the write
     // behind the head while the head takes its grant
@@ -1011,6 +1015,7 @@ module clm_mem_port_tb;
     i_ruser = 1'b0;
     i_ret_gnt_valid = 1'b0;
     i_ret_gnt_host = '0;
+    i_ret_gnt_onehot = '0;
     i_pull_ready = 1'b0;
     i_pull_data_valid = 1'b0;
     i_pull_data = '0;
