@@ -202,7 +202,13 @@ The RTL keeps these paths short in the following ways.
   line after the successor. ``make synth-unit UNIT=clm_mem_port_ret
   SYNTH_PARAMS='NUM_HOSTS 16'`` (commit 40c8bed) gives 8,571 cells, and its
   worst path from the grant reaches ``head_next_r`` in 765.7 ps, where the
-  lists without these registers needed 1,163.8 ps to ``head_r``.
+  lists without these registers needed 1,163.8 ps to ``head_r``. The
+  crossbar also sends each grant one-hot, and the lists select the head with
+  those bits, because the binary host fanned out to the whole multiplexer and
+  its path to ``o_free_idx`` took 634.8 ps of the 625 ps it is given (-9.8 ps,
+  commit 4282914). At commit 149c6fc the same run gives +94.5 ps with 8,947
+  cells, and the worst path from the grant, from ``i_ret_gnt_onehot`` to
+  ``o_free_idx``, takes 517.3 ps.
 * The return crossbar matches a cycle ahead, on the lines that the ports will
   hold when its grant reaches them, and sends the grant from registers. Its
   worst path at the large build runs from ``i_fill_host`` to ``host_mask_r``
