@@ -59,9 +59,13 @@ UTILIZATION_clm_extent_map = 55
 # macros (PDN-0179), and at 36% it can.
 UTILIZATION_clm_host_rd = 36
 
-# At 40% the return path's head registers leave global routing over capacity in M3, M5 and M7
-# around its read buffer macros.
+# The return path's head registers leave global routing over capacity at the platform's 25%
+# layer reserve, at 40% utilization (111 overflows) and at 35% (66, scattered over M2 to M7).
 UTILIZATION_clm_mem_port_ret = 35
+FASTROUTE_TCL_clm_mem_port_ret = $(ROOT)/syn/fastroute.tcl
+ifneq ($(FASTROUTE_TCL_$(DESIGN_NAME)),)
+export FASTROUTE_TCL = $(FASTROUTE_TCL_$(DESIGN_NAME))
+endif
 
 # The extent map's macros are placed in two rows by syn/extent_map_macros.tcl, in the order the
 # flow's macro placer chose for them. Each row stands 8 um off the core edge, so that the output
