@@ -84,7 +84,7 @@ in ps, and the cell area leaves out the macros.
 Build      Target                  Commit   Cells      Flops    Macros  Cell area  Worst setup   Register to register
                                                                         (um2)      slack         slack
 =========  ======================  =======  =========  =======  ======  =========  ============  ====================
-small      ``make synth-small``    9472c2b  663,338    91,509   111     87,456     287.4         955.9
+small      ``make synth-small``    1d948d1  677,972    94,924   111     89,729     282.6         825.2
 large      ``make synth-large``    9472c2b  3,902,955  382,575  426     478,339    235.9         608.5
 =========  ======================  =======  =========  =======  ======  =========  ============  ====================
 
@@ -92,20 +92,20 @@ The small build's macros are one ``fakeram7_2048x39``, eight
 ``fakeram7_256x32``, 16 ``fakeregfile_128x64`` and 86 ``fakeregfile_64x64``.
 The large build's register-to-register slack is of commit 972ff86, because
 the run of commit 9472c2b was stopped after it had printed its worst slack.
-Per unit, with the small build at commit 9472c2b and the large build at
-commit 972ff86:
+The large build has not been synthesized whole since commit 9472c2b. Per unit,
+with the small build at commit 1d948d1 and the large build at commit 972ff86:
 
 ===========================  ============  ===========  ===========  ============  ===========  ===========
 Unit                         Small copies  Small cells  Small flops  Large copies  Large cells  Large flops
 ===========================  ============  ===========  ===========  ============  ===========  ===========
-``clm_host_port``            4             447,110      63,992       16            2,780,640    274,576
-``clm_mem_port``             2             141,208      17,276       8             613,176      72,816
-``clm_ret_xbar``             1             4,914        24           1             134,370      320
-``clm_qos``                  1             11,505       820          1             149,133      7,912
-``clm_pull_net``             1             9,637        1,172        1             110,602      4,784
-``clm_mgmt``                 1             44,594       7,575        1             105,854      20,392
-``clm_maint``                1             3,736        582          1             10,903       1,668
-``clm_extent_map``           1             618          68           1             1,399        107
+``clm_host_port``            4             461,307      66,916       16            2,780,640    274,576
+``clm_mem_port``             2             140,884      17,584       8             613,176      72,816
+``clm_ret_xbar``             1             5,016        46           1             134,370      320
+``clm_qos``                  1             11,195       820          1             149,133      7,912
+``clm_pull_net``             1             11,922       1,210        1             110,602      4,784
+``clm_mgmt``                 1             42,656       7,576        1             105,854      20,392
+``clm_maint``                1             4,225        668          1             10,903       1,668
+``clm_extent_map``           1             751          104          1             1,399        107
 ``clm_pmc`` (own cells)      1             16           0            1             200          0
 ===========================  ============  ===========  ===========  ============  ===========  ===========
 
@@ -124,10 +124,10 @@ Block of ``clm_host_port``, large build     Cells    Flops  Macros  Cell area (u
 ``u_rd``                                    32,533   5,130  8       4,492
 ``u_req``                                   9,582    1,209  0       1,229
 ``u_decode``                                8,534    241    0       971
-``clm_host_port`` (own cells)               2,167    176    2       253
+``clm_host_port``            (own          461,307      66,916       176           2            253
 ==========================================  =======  =====  ======  ===============
 
-``make synth-small`` took 57 minutes (3.1 GB peak) on a machine shared with
+``make synth-small`` took 27 minutes (3.2 GB peak) on a machine shared with
 layout runs. ABC maps every instance of a unit again, so
 the four host ports take most of that time. In ``make synth-large`` Yosys
 took 28 minutes on the host port, 24 on QoS, 7 on management and 6 on the
@@ -288,7 +288,7 @@ line that reports its result.
    copy as an AIGER file. On the netlist side the cells take their functions
    from the platform's liberty files, and on both sides the macros and the
    instances of other modules become ports. ABC's ``dsec`` must find each pair
-   equivalent (``cec`` for the two modules without flops). Both sides start
+   equivalent (``cec`` for the three modules without flops). Both sides start
    with every flop at 0, because ``dsec`` compares two designs from one
    initial state.
 #. The top-level ``smoke`` test on the expanded copy, unchanged and with its
@@ -307,7 +307,7 @@ configuration-file ``no_inline`` for the cell modules. The inline step grew
 from 0.6 s to 15.5 s in the first case, and the scope and link steps from 1.2 s
 and 1.6 s to 30.5 s and 35.9 s in the second. These runs were made by hand with
 ``verilator --cc --stats``, without the C++ compile. At the square of the cell
-count the inline step alone would take about an hour on the 661,870 cells of
+count the inline step alone would take about an hour on the 677,972 cells of
 the small build, so the netlist as written was not given to Verilator.
 
 The generated C++ of the expanded copy comes to about 320 MB, so it is
@@ -317,9 +317,10 @@ equivalence runs in its own Yosys process, four at a time, which keeps each
 process small (0.46 GB for the largest module, measured by hand). The memory
 of the Icarus and Yosys runs is not measured by the target.
 
-The figures below are from ``make gates`` on the netlist of commit 9472c2b
-(663,338 cells in 54 modules), on eight cores shared with layout runs. Every
-check passed, and the smoke test ran 2,580 cycles.
+The figures below are from ``make gates`` on the netlist of commit 1d948d1
+(677,972 cells in 54 modules), on eight cores shared with layout runs. Every
+check passed, and the smoke test ran 2,589 cycles. The largest process of the
+target, measured around it, held 6.8 GB.
 
 .. list-table:: ``make gates`` on the small build
    :header-rows: 1
@@ -330,20 +331,20 @@ check passed, and the smoke test ran 2,580 cycles.
      - Largest process
    * - Reset from X
      - pass
-     - 267 s
+     - 126 s
      - not measured
    * - Cell functions
-     - pass (71 cells)
-     - 32 s
+     - pass (76 cells)
+     - 11 s
      - not measured
    * - Equivalence
      - pass (54 of 54 modules)
-     - 508 s
+     - 271 s
      - not measured
    * - Smoke, Verilator
      - pass
-     - 548 s to Verilate, 356 s to compile, 24 s to run
-     - 5.2 GB (Verilator)
+     - 529 s to Verilate, 144 s to compile, 9 s to run
+     - 5.3 GB (Verilator)
 
 A copy of the reset testbench with no reset cycles fails in every cycle (the
 host port READY and VALID outputs, the memory port VALID outputs and IRQ are

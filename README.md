@@ -154,29 +154,29 @@ count to the taken arm of an `if` whose body is a `return`, so
 report. Every unit is at or above 90% of lines and of branches.
 
 Both builds met 320 MHz at the slow corner, with no failing endpoint. The
-small build (`make synth-small`, commit 9472c2b) has 663,338 cells and 287.4
-ps of slack under the layout's port delays, 955.9 ps between registers. The
+small build (`make synth-small`, commit 1d948d1) has 677,972 cells and 282.6
+ps of slack under the layout's port delays, 825.2 ps between registers. The
 large build (`make synth-large`, commit 9472c2b) has 3,902,955 cells and 235.9
 ps, and its host port, synthesized alone, 173,790 cells and 1,193.0 ps inside
 the unit. That run was stopped before it timed the paths between registers,
 which had 608.5 ps at commit 972ff86. Against the per-unit port budgets of the
 layout, QoS keeps 180.4 ps, the memory port 208.1 ps, and the host port's read
 and write paths 225.0 ps and 528.9 ps (`make synth-unit`, commits eb3c8db,
-7f3ea14 and e771cd4). Since commit 9472c2b the RTL has changed in the host
-port's request lists, fence counts and read path, the zero-fill walkers, the
-pull network, the memory port's write path, the extent map and management, and
-neither build has been synthesized whole since. Each changed unit was
-synthesized alone with `make synth-unit` with no failing endpoint, management
-(large build, commit 9b82e7f) with 114,226 cells and 196.4 ps.
+7f3ea14 and e771cd4). The large build has not been synthesized whole since
+commit 9472c2b, and its RTL has changed since in the host port's request
+lists, fence counts and read path, the zero-fill walkers, the pull network,
+the memory port's write and return paths, the return crossbar, the extent map
+and management. Each changed unit was synthesized alone with `make
+synth-unit` with no failing endpoint, management (large build, commit
+9b82e7f) with 114,226 cells and 196.4 ps.
 Details are in [Colima-PMC synthesis and timing](doc/synthesis.rst).
 
-`make gates` passed on the small build's netlist of commit 9472c2b (663,338
+`make gates` passed on the small build's netlist of commit 1d948d1 (677,972
 cells): the netlist leaves reset from X with every control output known
 (Icarus with the platform's cell models), the cell models match the
 libraries, the copy with every cell written as its function is equivalent to
 the netlist (54 of 54 modules, ABC `dsec` or `cec`), and the `smoke` test
-passes on that copy (2,580 cycles). It has not been run on the RTL changed
-since.
+passes on that copy (2,589 cycles).
 
 Layout (`make pnr-<unit>`, ASAP7, 3,125 ps, slow and fast corners) runs unit
 by unit from one configuration and one SDC, as
