@@ -137,14 +137,16 @@ from the memory port through the crossbar's multiplexer into the host port's
 read path, and the crossbar's grant through the return lists' head select into
 the tracker's frees. The units at both ends keep their 40% and the top-level
 wires their 20%, and the steps between them are given the rest, so that each
-path adds up to one period. The return lists and the tracker sit side by side in
-the memory port, and the wire between them is given 10%.
+path adds up to one period. The read line's share in the memory port covers
+the read buffer macro's 218 ps from its clock. The return lists and the
+tracker sit side by side in the memory port, and the wire between them is
+given 10%.
 
 ==========================  ===================================  ==============================================================
 Path                        Shares of the period                 Constraints
 ==========================  ===================================  ==============================================================
-read line                   memory port 10%, wire 20%,           ``clm_mem_port_ret`` ``o_ret*`` output delay 2,812.5 ps,
-                            crossbar 10%, wire 20%,              ``clm_ret_xbar`` ``i_ret*`` to ``o_host_*`` within 312.5 ps,
+read line                   memory port 12.5%, wire 20%,         ``clm_mem_port_ret`` ``o_ret*`` output delay 2,734.4 ps,
+                            crossbar 7.5%, wire 20%,             ``clm_ret_xbar`` ``i_ret*`` to ``o_host_*`` within 234.4 ps,
                             read path 40%                        ``clm_host_rd`` ``i_ret*`` input delay 1,875 ps
 return grant                crossbar 10%, wire 20%,              ``clm_ret_xbar`` ``o_gnt_*`` output delay 2,812.5 ps,
                             return lists 20%, wire 10%,          ``clm_mem_port_ret`` ``i_ret_gnt_*`` input delay 937.5 ps and

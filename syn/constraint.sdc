@@ -53,13 +53,16 @@ set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs
 # The return line leaves the memory port from registers and its read buffer, crosses the return
 # crossbar's multiplexer and enters the host port's read path within one cycle. The crossbar's
 # registered grant likewise crosses the return lists' head select and reaches the tracker's
-# frees. The units at both ends keep their 40% and the top-level wires their 20%, so the line and
-# the grant must leave their registers within a tenth of the period and the multiplexer must
-# cross within a tenth. The head select gets a fifth, because the return lists and the tracker
-# sit side by side in the memory port and their wire is given a tenth.
-set drive_share [expr {0.1 * $clk_period}]
+# frees. The units at both ends keep their 40% and the top-level wires their 20%, and the steps
+# between share the rest. The line gets 12.5% to leave the memory port, because the read buffer
+# macro alone takes 218 ps from its clock, and the multiplexer 7.5%. The grant leaves the
+# crossbar's registers within 10%, and the head select gets 20%, because the return lists and the
+# tracker sit side by side in the memory port and their wire is given 10%.
+set line_share [expr {0.125 * $clk_period}]
+set grant_share [expr {0.1 * $clk_period}]
 set inner_in {}
 set inner_out {}
+set inner_out_share 0
 set inner_from {}
 set inner_to {}
 set inner_share 0
@@ -67,24 +70,26 @@ switch $::env(DESIGN_NAME) {
   clm_mem_port_ret {
     set inner_in {i_ret_gnt_valid i_ret_gnt_host i_ret_gnt_onehot}
     set inner_out {o_ret_valid o_ret_host o_ret}
+    set inner_out_share $line_share
     set inner_from $inner_in
     set inner_to {o_free_valid o_free_idx o_free_host o_free_epoch}
     set inner_share [expr {0.2 * $clk_period}]
   }
   clm_ret_xbar {
     set inner_out {o_gnt_valid o_gnt_host o_gnt_onehot}
+    set inner_out_share $grant_share
     set inner_from {i_ret_valid i_ret_host i_ret}
     set inner_to {o_host_valid o_host_ret}
-    set inner_share [expr {0.1 * $clk_period}]
+    set inner_share [expr {0.075 * $clk_period}]
   }
 }
 if {[llength $inner_in] > 0} {
-  set_input_delay -max [expr {$drive_share + $wire_share}] -clock clk -reference_pin $reference \
+  set_input_delay -max [expr {$grant_share + $wire_share}] -clock clk -reference_pin $reference \
     [get_ports $inner_in]
 }
 if {[llength $inner_out] > 0} {
-  set_output_delay -max [expr {$clk_period - $drive_share}] -clock clk -reference_pin $reference \
-    [get_ports $inner_out]
+  set_output_delay -max [expr {$clk_period - $inner_out_share}] -clock clk \
+    -reference_pin $reference [get_ports $inner_out]
 }
 
 # A path from an input straight to an output crosses the unit within the cycle (a crossbar or an
