@@ -33,13 +33,13 @@ Unit                   Parameters                   Floorplan                   
 ``clm_maint``          large build                  40% utilization              maintenance engine and its walkers
 ``clm_qos``            ``NUM_PORTS`` 2              40% utilization              token buckets, load levels and two port arbiters
 ``clm_mgmt``           small build                  130 um die, 4,200 pins       APB mailbox, command engine, error log and configuration
-``clm_ret_xbar``       small build                  100 um die, 3,196 pins       return crossbar (memory ports to hosts)
+``clm_ret_xbar``       small build                  100 um die, 3,222 pins       return crossbar (memory ports to hosts)
 ``clm_pull_net``       small build                  110 um die, 3,512 pins       write-data pull network (hosts to memory ports)
 ``clm_extent_map``     large build                  55% utilization, two         forward maps and ownership table in 24
                                                     macro rows                   ``fakeram7_2048x39`` macros
 ``clm_tracker``        ``NUM_HOSTS`` 16             40% utilization              memory port tracker
 ``clm_mem_port_wr``    ``DEV_AW`` 42                40% utilization              memory port write path
-``clm_mem_port_ret``   ``NUM_HOSTS`` 16             40% utilization              memory port read buffer and return path
+``clm_mem_port_ret``   ``NUM_HOSTS`` 16             35% utilization              memory port read buffer and return path
 ``clm_host_rd``        large build                  36% utilization              host port read path with its ID chains and reorder buffer
 ``clm_host_wr``        ``NUM_PORTS`` 8              40% utilization              host port write path with its ID chains and write buffer
 ``clm_host_order``     large build                  40% utilization              ID chains of one direction (also inside the two above)
@@ -217,6 +217,9 @@ Setting                                            Value                        
                                                                                 between the two macro rows (9 um at 65%)
 ``UTILIZATION_clm_host_rd``                        36%                          the power grid's channels between the reorder
                                                                                 buffer macros (PDN-0179 at 40%)
+``UTILIZATION_clm_mem_port_ret``,                  35%, ``syn/fastroute.tcl``   the return path's global route, over capacity
+``FASTROUTE_TCL_clm_mem_port_ret``                                              at the platform's 25% layer reserve (111
+                                                                                overflows at 40%, 66 at 35%), keeps 15%
 ``PIN_DIE_<unit>``                                 100 to 130 um                units whose pins need more edge than their
                                                                                 cells need area
 ``MACRO_PLACE_HALO``                               2 um

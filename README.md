@@ -111,9 +111,9 @@ Yosys with `yosys-abc`, and `make eqy` needs eqy.
 
 ## Results
 
-The figures below come from one `.ci/run` on a clean clone of commit a77448e,
+The figures below come from one `.ci/run` on a clean clone of commit 4ccf031,
 seed 1 unless the row says otherwise, both builds, on the 8-core build
-machine, which took 1,920 s with layouts running beside it.
+machine, which took 1,346 s with two layouts running beside it.
 
 | Target | Requirement | Large build | Small build | Test |
 |---|---|---|---|---|
@@ -139,8 +139,8 @@ and `host_down_tail_prompt`, both of `qos_weight_reads`, and the small rows of
 
 | Check | Target | Result | Target name |
 |---|---|---|---|
-| Line coverage of `rtl/`, unit and top-level tests of both builds | 90% | 1,319 of 1,319 points (100%) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 731 of 732 points (99.9%) | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests of both builds | 90% | 1,337 of 1,337 points (100%) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 737 of 738 points (99.9%) | `make coverage` |
 | Test plan cover points | every point hit | 159 of 159 | `make coverage` |
 | Formal proofs | every task passes | 23 of 23 tasks | `make formal` |
 | Deliberate test bugs | every enabled row killed, at most two waived | 28 killed, 2 survivors waived (m06, m15) | `make mutants` |
@@ -230,7 +230,7 @@ request lists have no passing layout.
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
 | Scoreboard limits after HOST_DOWN | The testbench knows the cycle of the stop exactly only when every response ahead of the HOST_DOWN has been read and every operation that may finish ahead of it has had its completion record read. Otherwise it bounds the stop, and between the bounds it passes an R, B or ready that follows the usual rules. The admission of a stopped host's last line by cycle S + 3 is not seen at the ports, and is used only to order the memory reads of dropped reads. `host_down_tail` fails when that tail is shortened to 0 or 2 cycles as a deliberate test bug in a copy. A memory read taken by an answered read is handed back to a dropped line one step only, so `host_down_tail_prompt`, which reads the completion record at once, fails on the scoreboard in both builds and is listed as known. Each piece of a dropped read must take a memory read on every line or none, but the pieces of a dropped write are not checked to reach memory whole. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
 | Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count and with the violations left to repair. At commit f375fb2 and after, with up to four layouts and the tests sharing the build machine's 23 GB, the runs below were stopped in detailed routing for memory. The tracker ended its first pass with 7,130 violations at a 9.8 GB peak and was stopped by the kernel at 10.4 GB in the second, and passed when its detailed route was run again from the same global-route database with fewer runs beside it. QoS ended its first pass with 12,656 violations at 10.7 GB on its old 100 um pin die, and passed on its cell-sized die at an 11.7 GB peak. The pull network ended its first pass with 6,513 violations at 7.7 GB. The read path was at 8.7 GB at 30% of its first pass, and management at 9.7 GB at 40% of its first, when they were stopped. The return path, which needed 9.8 GB on its earlier 150 um pin die, now takes only the tracker entry fields it reads and routed with a 4.9 GB peak on an 88 um die. |
-| CI time | The last `.ci/run` took 1,920 s (32 minutes) on a build machine that three layouts shared, past the half-hour aim, with lint, test and elab past their ten-minute aim. |
+| CI time | The last `.ci/run` took 1,346 s (22 minutes) on a build machine that two layouts shared, within the half-hour aim. Lint, test and elab were not timed apart from the rest, so whether they meet their ten-minute aim is not known. |
 | Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`scripts/` and `syn/sta.tcl`) come to 1,171 lines, most of them checks that fail on a missing file, section or line. |
 | Port arbiter proof near its time-out | With the ranked arbiter (commit eb3c8db) the large task of `formal/clm_port_arb.sby` took 892 s in smtbmc with bitwuzla on a loaded machine, against the 900 s limit of `formal/run.sh`. It now runs in ABC (`abc dc2; bmc3`) at the same depth, which needs about 30% less CPU, and took 555 s (115 s CPU) under `nice -n 10` on a machine loaded by layouts, where bitwuzla took 664 s, so a more loaded machine can still reach the limit. See [Colima-PMC formal verification](doc/formal.rst). |
 
