@@ -272,57 +272,40 @@ The figures are those of ``make pnr-<unit>``, printed by
 tap cells and end caps, and slack is in ps. The report also gives the cell and
 macro area, the run time and the peak memory. The first table holds the runs
 under the current constraints, each from a copy of the commit named whose RTL
-of that unit is the RTL on main.
+of that unit, and whose constraints for it, are those on main.
 
 .. csv-table::
    :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Laid out at
 
+   ``clm_maint``, large build, "13,108", 250.7 / 770.0, 48.6 / 25.3, "0, 0", pass, 1a0fbeb
+   ``clm_qos``, "16 hosts, 2 memory ports", "42,953", 19.5 / 650.1, 45.7 / 27.2, "0, 0", pass, 1cb27e2
+   ``clm_ret_xbar``, small build, "7,886", 10.0 / 120.2, 71.4 / 24.7, "0, 0", pass, 4ccf031
+   ``clm_pull_net``, small build, "15,472", 829.6 / 1057.4, 79.5 / 20.0, "0, 0", pass, 1a0fbeb
+   ``clm_extent_map``, large build, "4,155", 497.6 / 833.7, 85.4 / 26.7, "0, 0", pass, 25ed21e
+   ``clm_tracker``, ``NUM_HOSTS`` 16, "30,249", 48.9 / 618.3, 60.7 / 23.5, "0, 0", pass, 25ed21e
+   ``clm_mem_port_wr``, ``DEV_AW`` 42, "15,785", 359.5 / 810.0, 63.4 / 26.6, "0, 0", pass, 25ed21e
+   ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, "11,910", 56.5 / 87.7, 69.4 / 17.7, "0, 0", pass, aadb16c
+   ``clm_host_rd``, large build, "36,508", 43.5 / 620.4, 79.5 / 17.8, "0, 0", pass, 25ed21e
+   ``clm_host_wr``, ``NUM_PORTS`` 8, "39,364", 275.5 / 778.8, 59.9 / 12.3, "0, 0", pass, 25ed21e
    ``clm_host_order``, large build, "6,105", 239.4 / 713.5, 95.4 / 23.4, "0, 0", pass, 1cb27e2
    ``clm_host_req``, large build, "9,445", 66.5 / 660.2, 63.5 / 23.3, "0, 0", pass, 1cb27e2
    ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, "8,409", 39.8 / 672.3, 63.2 / 21.8, "0, 0", pass, 1cb27e2
-   ``clm_maint``, large build, "13,108", 250.7 / 770.0, 48.6 / 25.3, "0, 0", pass, 1a0fbeb
-   ``clm_qos``, "16 hosts, 2 memory ports", "42,953", 19.5 / 650.1, 45.7 / 27.2, "0, 0", pass, 1cb27e2
-   ``clm_pull_net``, small build, "15,472", 829.6 / 1057.4, 79.5 / 20.0, "0, 0", pass, 1a0fbeb
-   ``clm_host_rd``, large build, , "-95.4 at WC before clock tree repair, -7.6 after global-route repair", , , "no final figures, stopped in detailed routing", 1cb27e2
+   ``clm_host_lists``, "``NUM_PORTS`` 2, ``DEV_AW`` 42", "27,712", 8.0 / 623.6, 37.1 / 10.6, "0, 0", pass, 25ed21e
 
-The second table holds the last runs under the constraints before commit
-e0de96f, which set no input drive and no output load. A unit laid out under
-still earlier constraints whose RTL had not changed was timed again with
-``make pnr-retime-<unit>``, and its figures are those of that run. Those
-constraints differ in the input minimum delay (0 ps before commit e5059db) and
-the clock of the feedthrough paths (``clk`` before commit 5a4ecde).
-Management, the memory port's write path, the host port's read path and its
-request lists have changed since their runs.
-
-.. csv-table::
-   :header: Unit, Size, Cells, Setup WC / BC, Hold WC / BC, "DRC, unrouted", Result, Laid out at
-
-   ``clm_mgmt``, small build, , "+30.8 at WC after placement, +20.3 after clock tree repair, +20.5 after global-route repair, hold +20.1", , "2,609 at 40% of the first pass", "no final figures, stopped in detailed routing at 9.7 GB", 07bbe1d
-   ``clm_ret_xbar``, small build, "7,721", 460.6 / 834.9, 58.4 / 18.6, "0, 0", pass, 5a4ecde
-   ``clm_extent_map``, large build, , , , , not laid out,
-   ``clm_tracker``, ``NUM_HOSTS`` 16, "33,121", 61.2 / 605.5, 68.2 / 15.7, "0, 0", pass, f375fb2
-   ``clm_mem_port_wr``, ``DEV_AW`` 42, "16,132", 359.2 / 821.1, 61.3 / 19.0, "0, 0", pass, f375fb2
-   ``clm_mem_port_ret``, ``NUM_HOSTS`` 16, "11,092", 70.0 / 635.5, 52.0 / 9.5, "0, 0", pass, 1264e58
-   ``clm_host_rd``, large build, , "-40.5 at WC after placement, +20.6 after clock tree repair, +18.4 after global-route repair", , "2,302 at 30% of the first pass", "no final figures, stopped twice in detailed routing, at 8.7 GB", f375fb2
-   ``clm_host_wr``, ``NUM_PORTS`` 8, , , , , not laid out,
-   ``clm_host_lists``, "``NUM_PORTS`` 2, ``DEV_AW`` 42", , , , , not laid out,
-
-Under the constraints of commit 0de7e0e the extent map, the tracker and the
-return path reached global routing with setup met (+107.0, +34.4 and +21.5 ps
-at WC), and their detailed routes were stopped for the build machine's
-memory. A run stopped that way counts as no attempt. The tracker's run of
-commit f375fb2 was stopped that way in its second detailed-routing pass, and
-its detailed route was then run again from the same global-route database. It
-peaked at 9.8 GB. QoS routed on its cell-sized die with 11,462 violations after
-the first pass and 0 after the fourth, at an 11.7 GB peak.
-
-Under the current constraints the host port's read path missed by 7.6 ps at
-WC after global-route repair, on the path from the returned tag through the
-bypassed read's second beat address to ``serve_addr_r``, and the run was
-stopped. Commit 1a0fbeb keeps that address per tag, written at accept. Its run stopped
-in floorplanning at 40% utilization, where the power grid could not repair
-every channel between the macros (PDN-0179). At 36% the floorplan passes
-(``PNR_STEP=floorplan``), so the configuration sets 36% for the read path.
+The return path was laid out under the read line's earlier split of 10% in the
+memory port and 10% in the crossbar. Its figures are those of ``make
+pnr-retime-clm_mem_port_ret`` under the current split (commit 4ccf031), where
+the flow's own run had missed by 21.7 ps at WC on the read buffer's data to
+``o_ret``. The crossbar, which had passed under the earlier split, missed by
+17.4 ps at WC on its data multiplexer when timed again under the current one,
+so it was laid out again. The host port's write path was killed by the
+kernel for memory in its first detailed-routing pass and its detailed route
+was run again from the same global-route database, and the read path's
+detailed route was held for an hour and a half while other runs used the
+memory. Management has no layout under the current constraints. Its last run, under
+the constraints of commit 07bbe1d, had +20.5 ps of setup slack at WC after
+global-route repair and was stopped in its first detailed-routing pass at
+9.7 GB.
 
 The request lists come to 79,765 cells with eight memory ports, past what one
 flow run holds on the build machine, so they are laid out with two, each
@@ -338,9 +321,10 @@ Limitations
   arcs. How they are timed at the fast corner has not been checked.
 * The clock arrival at one register stands for that of every neighbor
   register, so the port timing is off by the skew between that register and
-  the unit's other registers. After clock tree synthesis the reference was
-  within 8 ps of the median sink in five units and 32 ps (``clm_mem_port_ret``
-  on its earlier pin die, late) and 34 ps (``clm_extent_map``, early, a macro clock pin) off it in two.
+  the unit's other registers. After clock tree synthesis in earlier layouts
+  the reference was within 8 ps of the median sink in five units and 32 ps
+  (``clm_mem_port_ret``, late) and 34 ps (``clm_extent_map``, early, a macro
+  clock pin) off it in two. It was not measured again in the current layouts.
 * Each unit is timed alone, so the wiring between units is covered only by
   the port budget, and the top level needs its own run once every unit meets
   it.

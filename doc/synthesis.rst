@@ -124,7 +124,7 @@ Block of ``clm_host_port``, large build     Cells    Flops  Macros  Cell area (u
 ``u_rd``                                    32,533   5,130  8       4,492
 ``u_req``                                   9,582    1,209  0       1,229
 ``u_decode``                                8,534    241    0       971
-``clm_host_port``            (own          461,307      66,916       176           2            253
+``clm_host_port`` (own cells)               2,167    176    2       253
 ==========================================  =======  =====  ======  ===============
 
 ``make synth-small`` took 27 minutes (3.2 GB peak) on a machine shared with

@@ -182,42 +182,40 @@ Layout (`make pnr-<unit>`, ASAP7, 3,125 ps, slow and fast corners) runs unit
 by unit from one configuration and one SDC, as
 [Colima-PMC layout](doc/layout.rst) explains. Every port delay is taken from
 the clock pin of one of the unit's own registers, inputs have a minimum delay
-of 30 ps, feedthrough paths are timed on a virtual clock, and since commit
-e0de96f every input is driven by a BUFx4 and every output carries 10 fF for
-the top-level wire. The first table gives the units laid out under these
-constraints, from a copy of the commit named, whose RTL of that unit is the
-RTL on main. Slack in ps:
+of 30 ps, every input is driven by a BUFx4 and every output carries 10 fF for
+the top-level wire, and feedthrough paths are timed on a virtual clock. The
+return path's inner steps have shares of their own, so that each of its paths
+across three units adds up to one period. The table gives the units laid out
+under these constraints, each from a copy of the commit named whose RTL of
+that unit, and whose constraints for it, are those on main. The return path's
+figures are those of `make pnr-retime-clm_mem_port_ret` under the current
+constraints (commit 4ccf031). Slack in ps:
 
 | Unit | Size | Laid out at | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
 |---|---|---|---|---|---|---|---|
+| `clm_maint` | large build | 1a0fbeb | 13,108 | 250.7 / 770.0 | 48.6 / 25.3 | 0, 0 | pass |
+| `clm_qos` | 16 hosts, 2 memory ports | 1cb27e2 | 42,953 | 19.5 / 650.1 | 45.7 / 27.2 | 0, 0 | pass |
+| `clm_ret_xbar` | small build | 4ccf031 | 7,886 | 10.0 / 120.2 | 71.4 / 24.7 | 0, 0 | pass |
+| `clm_pull_net` | small build | 1a0fbeb | 15,472 | 829.6 / 1,057.4 | 79.5 / 20.0 | 0, 0 | pass |
+| `clm_extent_map` | large build | 25ed21e | 4,155 | 497.6 / 833.7 | 85.4 / 26.7 | 0, 0 | pass |
+| `clm_tracker` | `NUM_HOSTS` 16 | 25ed21e | 30,249 | 48.9 / 618.3 | 60.7 / 23.5 | 0, 0 | pass |
+| `clm_mem_port_wr` | `DEV_AW` 42 | 25ed21e | 15,785 | 359.5 / 810.0 | 63.4 / 26.6 | 0, 0 | pass |
+| `clm_mem_port_ret` | `NUM_HOSTS` 16 | aadb16c | 11,910 | 56.5 / 87.7 | 69.4 / 17.7 | 0, 0 | pass |
+| `clm_host_rd` | large build | 25ed21e | 36,508 | 43.5 / 620.4 | 79.5 / 17.8 | 0, 0 | pass |
+| `clm_host_wr` | `NUM_PORTS` 8 | 25ed21e | 39,364 | 275.5 / 778.8 | 59.9 / 12.3 | 0, 0 | pass |
 | `clm_host_order` | large build | 1cb27e2 | 6,105 | 239.4 / 713.5 | 95.4 / 23.4 | 0, 0 | pass |
 | `clm_host_req` | large build | 1cb27e2 | 9,445 | 66.5 / 660.2 | 63.5 / 23.3 | 0, 0 | pass |
 | `clm_host_decode` | `FMAP_ENTRIES` 2048 | 1cb27e2 | 8,409 | 39.8 / 672.3 | 63.2 / 21.8 | 0, 0 | pass |
-| `clm_maint` | large build | 1a0fbeb | 13,108 | 250.7 / 770.0 | 48.6 / 25.3 | 0, 0 | pass |
-| `clm_qos` | 16 hosts, 2 memory ports | 1cb27e2 | 42,953 | 19.5 / 650.1 | 45.7 / 27.2 | 0, 0 | pass |
-| `clm_pull_net` | small build | 1a0fbeb | 15,472 | 829.6 / 1,057.4 | 79.5 / 20.0 | 0, 0 | pass |
+| `clm_host_lists` | `NUM_PORTS` 2, `DEV_AW` 42 | 25ed21e | 27,712 | 8.0 / 623.6 | 37.1 / 10.6 | 0, 0 | pass |
 
-The other units have no figures under the current constraints. The table
-below gives their last passing run under the constraints before commit
-e0de96f, which do not count the drive and load. Of these, the memory port's
-write path has changed since it was laid out.
-
-| Unit | Size | Laid out at | Cells | Setup WC / BC | Hold WC / BC | DRC, unrouted | Result |
-|---|---|---|---|---|---|---|---|
-| `clm_ret_xbar` | small build | 5a4ecde | 7,721 | 460.6 / 834.9 | 58.4 / 18.6 | 0, 0 | pass |
-| `clm_tracker` | `NUM_HOSTS` 16 | f375fb2 | 33,121 | 61.2 / 605.5 | 68.2 / 15.7 | 0, 0 | pass |
-| `clm_mem_port_wr` | `DEV_AW` 42 | f375fb2 | 16,132 | 359.2 / 821.1 | 61.3 / 19.0 | 0, 0 | pass |
-| `clm_mem_port_ret` | `NUM_HOSTS` 16 | 1264e58 | 11,092 | 70.0 / 635.5 | 52.0 / 9.5 | 0, 0 | pass |
-
-Management, the extent map and the host port's read path, write path and
-request lists have no passing layout.
+Management (`clm_mgmt`, small build) has no layout under these constraints.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Layout incomplete | Under the current constraints (commit e0de96f adds the input drive and output load) only the units in the first layout table above have passed `make pnr`. The rest have passing layouts only under the earlier constraints or none, see [Colima-PMC layout](doc/layout.rst). The host port's read path had -7.6 ps of setup slack at the slow corner after global-route repair from the RTL of commit 1cb27e2, on the path from the returned tag to the serve address, and that run was stopped. Commit 1a0fbeb keeps a bypassed read's second beat address per tag to take the arithmetic off that path, and its run stopped in floorplanning at 40% utilization, where the power grid could not repair every channel between the macros (PDN-0179). At 36%, now set in `syn/config.mk`, its floorplan passes, and the rest of that layout has not been run. |
-| Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. |
+| Layout incomplete | Management has not passed `make pnr-clm_mgmt` under the current constraints. Its last run, under the constraints of commit 07bbe1d, had +20.5 ps of setup slack at WC after global-route repair and was stopped in detailed routing at 9.7 GB. Every other unit passes. |
+| Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis in earlier layouts at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. It was not measured again in the current layouts. |
 | Thin margins in the release tests | The large build's `release_load` keeps 81.2% and the small build's `release_load_one_port` 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
 | Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
@@ -229,10 +227,12 @@ request lists have no passing layout.
 | A block reset relies on the DRAM controllers | The controllers must be reset with the block, because a late response from one that kept running is dropped and logged while its ID holds no line of that kind, but is taken undetected as the new line's once the ID carries one after initialization. |
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
 | Scoreboard limits after HOST_DOWN | The testbench knows the cycle of the stop exactly only when every response ahead of the HOST_DOWN has been read and every operation that may finish ahead of it has had its completion record read. Otherwise it bounds the stop, and between the bounds it passes an R, B or ready that follows the usual rules. The admission of a stopped host's last line by cycle S + 3 is not seen at the ports, and is used only to order the memory reads of dropped reads. `host_down_tail` fails when that tail is shortened to 0 or 2 cycles as a deliberate test bug in a copy. A memory read taken by an answered read is handed back to a dropped line one step only, so `host_down_tail_prompt`, which reads the completion record at once, fails on the scoreboard in both builds and is listed as known. Each piece of a dropped read must take a memory read on every line or none, but the pieces of a dropped write are not checked to reach memory whole. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
-| Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count and with the violations left to repair. At commit f375fb2 and after, with up to four layouts and the tests sharing the build machine's 23 GB, the runs below were stopped in detailed routing for memory. The tracker ended its first pass with 7,130 violations at a 9.8 GB peak and was stopped by the kernel at 10.4 GB in the second, and passed when its detailed route was run again from the same global-route database with fewer runs beside it. QoS ended its first pass with 12,656 violations at 10.7 GB on its old 100 um pin die, and passed on its cell-sized die at an 11.7 GB peak. The pull network ended its first pass with 6,513 violations at 7.7 GB. The read path was at 8.7 GB at 30% of its first pass, and management at 9.7 GB at 40% of its first, when they were stopped. The return path, which needed 9.8 GB on its earlier 150 um pin die, now takes only the tracker entry fields it reads and routed with a 4.9 GB peak on an 88 um die. |
+| Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count and with the violations left to repair: the host port's write path peaked at 13.3 GB, its read path at 12.8 GB and the extent map at 10.6 GB. On the build machine's 23 GB only two such runs fit beside the tests. The write path's first detailed route was killed by the kernel for memory while four ran, and was run again from the same global-route database. |
 | CI time | The last `.ci/run` took 1,346 s (22 minutes) on a build machine that two layouts shared, within the half-hour aim. Lint, test and elab were not timed apart from the rest, so whether they meet their ten-minute aim is not known. |
-| Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`scripts/` and `syn/sta.tcl`) come to 1,171 lines, most of them checks that fail on a missing file, section or line. |
+| Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`syn/sta.tcl`, `scripts/coverage.py`, `scripts/mutants.py`, `scripts/run_tests.sh` and `scripts/pnr_report.py`) come to 1,153 lines, most of them checks that fail on a missing file, section or line. |
 | Port arbiter proof near its time-out | With the ranked arbiter (commit eb3c8db) the large task of `formal/clm_port_arb.sby` took 892 s in smtbmc with bitwuzla on a loaded machine, against the 900 s limit of `formal/run.sh`. It now runs in ABC (`abc dc2; bmc3`) at the same depth, which needs about 30% less CPU, and took 555 s (115 s CPU) under `nice -n 10` on a machine loaded by layouts, where bitwuzla took 664 s, so a more loaded machine can still reach the limit. See [Colima-PMC formal verification](doc/formal.rst). |
 
-Release 1.0 is not marked. A release passes `make pnr`, and the layout above
-is incomplete.
+Release 1.0 is not marked. A release passes `make pnr` and meets the stated
+clock, and management has no passing layout, the allocation path from QoS into
+the tracker is not signed off, and the large build has not been synthesized
+whole at the current RTL.
