@@ -279,6 +279,7 @@ of that unit, and whose constraints for it, are those on main.
 
    ``clm_maint``, large build, "13,108", 250.7 / 770.0, 48.6 / 25.3, "0, 0", pass, 1a0fbeb
    ``clm_qos``, "16 hosts, 2 memory ports", "42,953", 19.5 / 650.1, 45.7 / 27.2, "0, 0", pass, 1cb27e2
+   ``clm_mgmt``, small build, "43,627", 34.1 / 632.2, 56.6 / 5.1, "0, 0", pass, 25ed21e
    ``clm_ret_xbar``, small build, "7,886", 10.0 / 120.2, 71.4 / 24.7, "0, 0", pass, 4ccf031
    ``clm_pull_net``, small build, "15,472", 829.6 / 1057.4, 79.5 / 20.0, "0, 0", pass, 1a0fbeb
    ``clm_extent_map``, large build, "4,155", 497.6 / 833.7, 85.4 / 26.7, "0, 0", pass, 25ed21e
@@ -292,20 +293,9 @@ of that unit, and whose constraints for it, are those on main.
    ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, "8,409", 39.8 / 672.3, 63.2 / 21.8, "0, 0", pass, 1cb27e2
    ``clm_host_lists``, "``NUM_PORTS`` 2, ``DEV_AW`` 42", "27,712", 8.0 / 623.6, 37.1 / 10.6, "0, 0", pass, 25ed21e
 
-The return path was laid out under the read line's earlier split of 10% in the
-memory port and 10% in the crossbar. Its figures are those of ``make
-pnr-retime-clm_mem_port_ret`` under the current split (commit 4ccf031), where
-the flow's own run had missed by 21.7 ps at WC on the read buffer's data to
-``o_ret``. The crossbar, which had passed under the earlier split, missed by
-17.4 ps at WC on its data multiplexer when timed again under the current one,
-so it was laid out again. The host port's write path was killed by the
-kernel for memory in its first detailed-routing pass and its detailed route
-was run again from the same global-route database, and the read path's
-detailed route was held for an hour and a half while other runs used the
-memory. Management has no layout under the current constraints. Its last run, under
-the constraints of commit 07bbe1d, had +20.5 ps of setup slack at WC after
-global-route repair and was stopped in its first detailed-routing pass at
-9.7 GB.
+The return path was laid out under an earlier split of the read line, 10% in
+the memory port and 10% in the crossbar, and its figures are those of ``make
+pnr-retime-clm_mem_port_ret`` under the current split (commit 4ccf031).
 
 The request lists come to 79,765 cells with eight memory ports, past what one
 flow run holds on the build machine, so they are laid out with two, each
