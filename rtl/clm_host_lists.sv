@@ -48,9 +48,11 @@ module clm_host_lists
   localparam int REQS = 2 * TAGS;
   localparam int NODE_W = REQ_W + 1;
   localparam int NODES = 2 * REQS;
-  localparam int FRONT = 3;
+  // Four front pieces, so that a host taking a line a cycle at two ports keeps a head at each
+  // while the one refill read a cycle alternates between them.
+  localparam int FRONT = 4;
   localparam int FRONT_SLOTS = FRONT + 1;
-  localparam int FRONT_CNT_W = 2;
+  localparam int FRONT_CNT_W = $clog2(FRONT + 1);
   localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // both pieces of a request, written once after the check
@@ -232,9 +234,10 @@ module clm_host_lists
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      refill_request[p] = rest_valid[p] && !i_stop &&
-          ((32'(front_valid[p][0]) + 32'(front_valid[p][1]) + 32'(front_valid[p][2]) +
-            32'(fetch_valid_r && (fetch_port_r == PORT_IDX_W'(p)))) < FRONT);
+      int held;
+      held = 32'(fetch_valid_r && (fetch_port_r == PORT_IDX_W'(p)));
+      for (int i = 0; i < FRONT; i++) held += 32'(front_valid[p][i]);
+      refill_request[p] = rest_valid[p] && !i_stop && (held < FRONT);
     end
   end
 
@@ -323,8 +326,8 @@ module clm_host_lists
       // front registers
       front_nxt[p] = {front_r[p][FRONT], front[p]};
       front_valid_nxt[p] = {1'b0, front_valid[p]};
-      count = FRONT_CNT_W'(front_valid[p][0]) + FRONT_CNT_W'(front_valid[p][1]) +
-          FRONT_CNT_W'(front_valid[p][2]);
+      count = '0;
+      for (int i = 0; i < FRONT; i++) count = count + FRONT_CNT_W'(front_valid[p][i]);
       front_count[p] = count;
 
       // the refilled piece, then a new one while nothing waits in the list
@@ -479,11 +482,11 @@ module clm_host_lists
     )))
     else $error("clm_host_lists: head changed during its admission");
 
-    a_front_packed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (!front_valid_r[p][1] || front_valid_r[p][0]) &&
-        (!front_valid_r[p][2] || front_valid_r[p][1]) &&
-        (!front_valid_r[p][3] || front_valid_r[p][2]));
+    for (genvar i = 1; i < FRONT_SLOTS; i++) begin : g_packed
+      a_front_packed :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !front_valid_r[p][i] || front_valid_r[p][i-1]);
+    end
 
     a_spare_alone :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,7 +19,7 @@ module clm_host_port_tb;
   localparam int DRAIN_LIMIT = 20000;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int DEFAULT_SEED = 1;
-  localparam int FRONT_SLOTS = 4;
+  localparam int FRONT_SLOTS = 5;
   localparam int ADM_CHECKS_MIN = 1000;
 
   // dut
