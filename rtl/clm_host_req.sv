@@ -301,6 +301,29 @@ module clm_host_req
     end
   end
 
+  // Slots come back out of order, so a single-line request moves the next slot straight on to
+  // the first free one after it, and the following request loses no cycle on a slot still in
+  // use. The search ends MAX_LINES short of a full turn, so that no run at the new slot reaches
+  // the slot taken in this cycle, which the runs show as free for one more cycle.
+  logic [DIRS-1:0][ SLOTS-1:0] free_ahead;
+  logic [DIRS-1:0][ SLOTS-1:0] free_wrapped;
+  logic [DIRS-1:0]             skip_found;
+  logic [DIRS-1:0][SLOT_W-1:0] skip_slot;
+
+  always_comb begin
+    for (int d = 0; d < DIRS; d++) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        logic [SLOT_W-1:0] offset;
+        offset = SLOT_W'(j) - next_slot_r[d];
+        free_wrapped[d][j] = slots_free_r[d][j] && (offset != '0) &&
+            (32'(offset) <= SLOTS - MAX_LINES);
+        free_ahead[d][j] = free_wrapped[d][j] && (SLOT_W'(j) > next_slot_r[d]);
+      end
+      skip_found[d] = (free_wrapped[d] != '0);
+      skip_slot[d]  = (free_ahead[d] != '0) ? first_set(free_ahead[d]) : first_set(free_wrapped[d]);
+    end
+  end
+
   // the next slot moves past an allocated request, on to the first run that fits a waiting one,
   // or while idle on to the first of the longest runs
   logic [MAX_LINES-1:0][SLOT_W-1:0] slot_after;
@@ -315,6 +338,7 @@ module clm_host_req
       for (int n = 0; n < MAX_LINES; n++) begin
         if (lines_onehot[n]) slot_nxt = slot_after[n];
       end
+      if (lines_onehot[0] && skip_found[sel]) slot_nxt = skip_slot[sel];
     end else if (request_valid) begin
       for (int n = 0; n < MAX_LINES; n++) begin
         if (lines_onehot[n] && run_found[n]) slot_nxt = run_start[n];
@@ -327,7 +351,8 @@ module clm_host_req
   end
 
   // The runs lag the free mask by one cycle. This is safe at the next slot, because slots
-  // taken in the previous cycle lie just behind it, and a freed slot only shows a cycle later.
+  // taken in the previous cycle lie at most a turn less MAX_LINES behind it, and a freed slot
+  // only shows a cycle later.
   runs_t [DIRS-1:0][SLOTS-1:0] runs_nxt;
 
   always_comb begin
