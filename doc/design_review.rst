@@ -343,3 +343,21 @@ level, found the cases below.
      - ``make elab`` (``scripts/unit_paths.tcl`` finds no input in the cone
        of the grant), ``formal/clm_ret_xbar.sby`` (``same_grant``),
        ``make pnr-clm_ret_xbar``, ``make pnr-clm_mem_port_ret``
+   * - 16
+     - Small build, both memory ports in use, host 0 at weight 2 and hosts 1
+       to 3 at weight 1, every host keeping 64 single-line reads
+       outstanding: host 0 took 25% of each port's reads instead of 40%. A
+       read holds its tracker entry and reorder line until its line is
+       returned, the return crossbar chose among hosts in plain round-robin,
+       and host 0's lines waited at the ports until its reorder lines ran
+       out. The host port's three front pieces per port and its slot
+       allocator, which lost a cycle on a slot still in use, also left a
+       busy host without a head at its turn.
+     - medium
+     - Each port returns its read lines by deficit round-robin with the
+       hosts' weights, and charges every line it returns. The host port
+       keeps four front pieces per port, and a single-line request moves the
+       next slot straight on to a free one.
+     - ``qos_weight_ports``, ``qos_weight_reads``, ``qos_weight_writes``,
+       ``qos_weight_rready``, ``formal/clm_ret_xbar.sby``
+       (``same_grant``)

@@ -162,7 +162,8 @@ Properties
      - ``same_grant``
      - Every grant equals that of a reference matching made in the cycle of
        the grant on the lines the ports hold then, with each round-robin
-       pointer kept as the index of its last winner.
+       pointer kept as the index of its last winner and each port naming a
+       host by deficit round-robin (Return crossbar).
    * -
      - ``same_onehot``
      - Each port's one-hot grant has exactly the bit of its granted host set,
@@ -172,8 +173,19 @@ Properties
      - A host's output is valid exactly in the cycle after a grant to it, and
        carries the granting port's line.
    * -
+     - ``round_bound``
+     - The watched port goes at most ``ROUND_BOUND`` cycles without
+       beginning a new round.
+   * -
+     - ``credit_bound``
+     - A request held while its host's deficit at its port is positive
+       waits at most ``CREDIT_BOUND`` cycles.
+   * -
      - ``wait_bound``
-     - A request held until granted waits at most ``WAIT_BOUND`` cycles.
+     - A request held until granted waits at most
+       ``(1 - d) * (ROUND_BOUND + 1) + CREDIT_BOUND`` cycles, d being its
+       host's deficit at its port when the wait begins, and at most
+       ``CREDIT_BOUND`` cycles if d is positive.
    * - ``clm_rr_arb``
      - ``grant``
      - The grant is one-hot, requested, and present whenever a request is.
@@ -318,6 +330,50 @@ the induction closed at depth 3 and failed on ``lemma_marked`` at depth 2.
 The job runs at depth 6. The first cycle of a pass is 6 cycles after
 reset, so its base case ends before any pass starts.
 
+Return crossbar
+---------------
+
+Each memory port of the crossbar names one of the hosts it holds lines for by
+deficit round-robin, and the hosts and ports then match as before. The
+reference in ``formal/clm_ret_xbar_props.sv`` keeps a 12-bit signed deficit
+and a refilled flag per port and host (reset 0). A port names the first host
+after its last accepted host that has a line and either a positive deficit or
+no refill yet in the current round. When there is none, a new round begins,
+the port names the first host with a line, every host with a line gets its
+quantum (four times its weight) added and is marked refilled, and every other
+host's deficit is cut to at most 0 and its mark cleared. A host without the
+mark is refilled with its first accepted line of the round. Every accepted
+line is charged one, saturating at -2,048, including a line that the port
+takes from a host it did not name.
+
+The crossbar registers the weights twice and makes each matching a cycle
+before its grant appears, so the reference takes the quantum of a grant's
+cycle from ``i_weight`` three cycles earlier, with 0 taken as 1. The three
+registers reset to ``WEIGHT_RESET``.
+
+``lemma_deficit`` ties the crossbar's ``deficit_r``, ``positive_r`` and
+``refilled_r`` to the reference's state after the matching of the current
+cycle, as ``lemma_ahead`` does for the masks. It also holds every deficit at
+or below the largest quantum, and one below it for a host without a line,
+because such a host lost its last line to a grant or was cut to 0.
+
+The weights are assumed to be at most ``WEIGHT_LIMIT``. The small task takes
+2 (quanta of 4 and 8), and the large task leaves the weights free.
+
+A line taken from a host that the port did not name is charged as well, so a
+host can fall deep into debt and then waits for its deficit to rise one
+quantum per round. No fixed cycle bound of useful size holds. Progress is
+therefore stated in three parts. ``round_bound`` and ``credit_bound`` bound
+the length of a round and the wait of a request whose host has credit or no
+refill yet. The deficit of a waiting request rises by at least one at every
+new round and is not charged, so ``wait_bound`` follows, with ``lemma_wait``
+as its induction step. ``ROUND_BOUND`` is 8 times the largest quantum less
+one and ``CREDIT_BOUND`` is 10. These four properties are removed from both
+proof tasks and run only in the testbench below. A small task with quantum 4,
+``ROUND_BOUND`` 31 and depth 34 failed induction on ``round_bound`` after 3
+minutes, and its counterexample, which may start from an unreachable state,
+was not analysed.
+
 Results
 -------
 
@@ -378,16 +434,17 @@ not for its value in cycle 5.
      - 5 to 14 s
      - 0 to 2 s
    * - ``clm_ret_xbar small``
-     - 4 hosts, 2 ports, ``WAIT_BOUND`` 6, up to 3 lines a port and host
-     - proved, induction depth 14
-     - 30 s
-     - not measured
+     - 4 hosts, 2 ports, weights 0 to 2, progress not checked, up to 3
+       lines a port and host
+     - proved, induction depth SMALL_DEPTH
+     - SMALL_WALL
+     - SMALL_CPU
    * - ``clm_ret_xbar large``
-     - 16 hosts, 8 ports, ``wait_bound`` not checked, up to 3 lines a port
-       and host
-     - proved, induction depth 3
-     - 373 s
-     - not measured
+     - 16 hosts, 8 ports, any weight, progress not checked, up to 3 lines a
+       port and host
+     - LARGE_RESULT
+     - LARGE_WALL
+     - LARGE_CPU
    * - ``clm_rr_arb n4``, ``n16``, ``n64``
      - 4, 16 and 64 requesters
      - proved, induction depth 2
@@ -434,9 +491,7 @@ The run shared the machine with synthesis and layout jobs (a load average of
 about 30 on 8 cores) and took 918 s of wall-clock time, over the budget of
 about ten minutes. The tasks used 708 s of CPU time in all. On an otherwise
 idle machine the run is therefore expected to take about five minutes, but
-that figure was not measured. The return crossbar's bound of 6 cycles is
-tight at 4 hosts and 2 ports, because a bounded run with ``WAIT_BOUND`` 5
-finds a request that waits 6 cycles.
+that figure was not measured.
 
 The rows for ``clm_extent_map``, ``clm_maint``, ``clm_maint_fill`` and
 ``clm_ret_xbar`` are from runs of ``formal/run.sh``, the script of ``make
@@ -494,6 +549,16 @@ unless at least 8 passes of the watched release ended, 2 of them with the
 last line watched. At seed 1 it counted 169 passes, 58 of which were passes
 of the watched release that ended, 23 of them with the last line watched.
 
+``clm_ret_xbar_props_tb`` runs the crossbar wrapper at 4 hosts and 2 ports
+for 150,000 cycles with weights of 1 to 4, and of 0 in one draw of ten, so
+the quantum reaches 16 and ``ROUND_BOUND`` is 127 there. In turns of 1,000
+cycles the weights are held, changed with a chance of 3% per host and cycle,
+or changed with a chance of 60%, so that the quantum's timing is checked. It
+fails unless it counted at least 1,000 weight changes, 1,000 new rounds of the
+watched port and 100 waits of the watched request that began with a negative
+deficit. At seed 1 it counted 99,017, 68,703 and 151, and the longest wait
+was 13 cycles.
+
 Every property of every wrapper has its concurrent form in these testbenches,
 including the lemmas.
 
@@ -522,6 +587,11 @@ The faults for ``line_single`` and ``issue_in_order`` were also run as bounded
 proofs of depth 10 at 4 tracker entries, and those for ``active`` and
 ``head_oldest`` of depth 8 at 8 tags. Each found a counterexample to the kept
 property. The other faults were not run at these sizes.
+
+The faults for the return crossbar were run on its round-robin form, before
+it named hosts by deficit round-robin, and have not been run again.
+``round_bound``, ``credit_bound``, ``lemma_deficit`` and ``lemma_wait`` have
+no planted fault.
 
 .. list-table::
    :header-rows: 1
@@ -783,8 +853,11 @@ Limits
   ten minutes.
   The shipped size with every entry usable stays bounded, because the lemmas
   over all pairs and triples of 64 entries are too large to build.
-* ``wait_bound`` is proved at 4 hosts and 2 ports only. No bound is proved
-  for the large build's crossbar.
+* The return crossbar's progress (``round_bound``, ``credit_bound`` and
+  ``wait_bound``) is not proved. It is checked only in
+  ``clm_ret_xbar_props_tb`` and in top-level simulations. The cycle bound of
+  ``wait_bound`` depends on the deficit at the start of the wait, which can
+  be as low as -2,048.
 * The port arbiter is proved by induction at 4 hosts and to depth 6 at 16
   hosts. Induction does not finish within 15 minutes at 8 hosts, nor within
   ten at 16, so 16 hosts stay bounded.

@@ -520,6 +520,8 @@ Requests that meet on one resource
      - one is taken, round-robin
    * - Requests of several hosts for one memory port
      - deficit round-robin by weight, see QoS
+   * - Read lines of several hosts waiting at one memory port
+     - deficit round-robin by weight, see QoS
    * - Read lines of several memory ports for one host
      - one line a cycle, round-robin; order within an ID is kept by the
        reorder buffer
@@ -679,6 +681,15 @@ whose piece does not fit the free tracker entries, the port grants no other
 host until it fits. A host with a release fence pending has its old-epoch
 pieces ranked just behind zero-fill at every port.
 
+A read keeps its tracker entry and reorder-buffer line until its line has been
+returned to the host port, so each memory port also returns its read lines by
+deficit round-robin among the hosts it holds lines for, with rounds as above,
+and every line returned is charged. A host with no line waiting when a return round begins drops its
+credit and is refilled with its first line of that round. A host takes one
+line a cycle, so when several ports choose one host in the same cycle it takes
+the line of one of them, round-robin, and each other port may return the line
+of a host that no port chose, charged in the same way.
+
 The cap is a token bucket per host, refilled every cycle by the cap up to 32
 lines and charged the line count of every request that the host port takes
 from its input registers, in the cycle after it is taken. While the bucket is
@@ -697,9 +708,10 @@ another keeps the balance.
 The load level of a port is the number of load-level thresholds that its
 tracker entries in use plus its queued lines reach (0 to 3).
 
-The arbiters and token buckets apply the settings of a SET_QOS that the
-executor takes in cycle T (see Executor timing) from cycle T + 4, and pieces
-admitted before cycle T + 3 are judged by the previous settings. The token
+The arbiters, the return rounds and the token buckets apply the settings of a
+SET_QOS that the executor takes in cycle T (see Executor timing) from cycle
+T + 4, and pieces admitted before cycle T + 3 are judged by the previous
+settings. The token
 bucket takes the new cap in cycle T + 4 exactly.
 
 Management

@@ -375,7 +375,7 @@ examples of the interface specification and needs no design.
        build and hosts 1 and 3 at weight 2 in the small one. Each host's share
        of the reads or writes that reach each port over 10,000 cycles must lie
        within 5% of its weighted share. Every share and each port's lines a
-       cycle are printed. It is listed as a known issue.
+       cycle are printed. The large build's row is listed as a known issue.
    * - ``fairness_ports_64``, ``fairness_ports_256``
      - The fairness target with every memory port in use at the reset channel
        setting and memory at a fixed 40-cycle latency. Hosts 1 and up keep 64
@@ -419,8 +419,7 @@ examples of the interface specification and needs no design.
        take a line in at least 90% of its cycles with RREADY high, and the
        other hosts' shares among themselves must lie within 5% of their
        weights. A slow host whose RREADY rate lies above its weighted rate
-       must get its full share. ``qos_weight_reads`` in both builds and
-       ``qos_weight_rready`` in the small build are listed as known issues.
+       must get its full share.
    * - ``host_down_comp_first``
      - HOST_DOWN of an idle host whose response is settled after its
        completion record has been read, and of a host with reads at memory

@@ -96,6 +96,7 @@ module clm_pmc
   chan_cfg_t                                                   chan;
   win_cfg_t    [  NUM_HOSTS-1:0][  WINDOWS-1:0]                win;
   qos_cfg_t    [  NUM_HOSTS-1:0]                               qos;
+  logic        [  NUM_HOSTS-1:0][ WEIGHT_W-1:0]                ret_weight;
   level_cfg_t                                                  levels;
   logic        [    SHARE_W-1:0]                               zero_share;
   logic        [  NUM_HOSTS-1:0]                               stop;
@@ -407,12 +408,17 @@ module clm_pmc
   end
 
   // return crossbar
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) ret_weight[h] = qos[h].weight;
+  end
+
   clm_ret_xbar #(
       .NUM_HOSTS(NUM_HOSTS),
       .NUM_PORTS(NUM_PORTS)
   ) u_ret_xbar (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_weight    (ret_weight),
       .i_req       (ret_req),
       .i_req_single(ret_single),
       .i_fill_valid(ret_fill_valid),

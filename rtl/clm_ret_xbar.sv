@@ -7,6 +7,9 @@ module clm_ret_xbar
     input logic i_clk,
     input logic i_rst_n,
 
+    // qos weights, as the port arbiters take them
+    input logic [NUM_HOSTS-1:0][WEIGHT_W-1:0] i_weight,
+
     // allocation, from the ports' registered return lists
     input  logic [NUM_PORTS-1:0][NUM_HOSTS-1:0] i_req,
     input  logic [NUM_PORTS-1:0][NUM_HOSTS-1:0] i_req_single,
@@ -26,47 +29,68 @@ module clm_ret_xbar
 
   localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int HOST_IDX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
+  localparam int DEFICIT_W = WEIGHT_W + 4;
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  localparam deficit_t DEFICIT_FLOOR = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
+  localparam deficit_t QUANTUM_RESET = deficit_t'({WEIGHT_RESET, 2'b00});
+  localparam deficit_t QUANTUM_MAX = deficit_t'({{WEIGHT_W{1'b1}}, 2'b00});
+
+  // return turns, deficit round-robin by weight at each port
+  logic     [NUM_HOSTS-1:0][  WEIGHT_W-1:0] weight_r;
+  deficit_t                                 quantum_r            [NUM_HOSTS];
+  deficit_t                                 deficit_r            [NUM_PORTS] [NUM_HOSTS];
+  deficit_t                                 deficit_nxt          [NUM_PORTS] [NUM_HOSTS];
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] positive_r;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] positive_nxt;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] refilled_r;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] refilled_nxt;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] in_round;
+  logic     [NUM_PORTS-1:0]                 new_round;
 
   // round-robin pointers as masks of the positions after the last winner, already moved past
   // the grant now on the outputs
-  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_mask_r;
-  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_mask_r;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_mask_r;
+  logic     [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_mask_r;
 
   // ready lines of the next cycle
-  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] granted;
-  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] filled;
-  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] req_nxt;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] granted;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] filled;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] req_nxt;
 
   // port side first choices
-  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_pick;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_pick;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_spare;
+  logic     [NUM_PORTS-1:0]                 port_own;
 
   // host side grants
-  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_pickers;
-  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_ready;
-  logic [NUM_HOSTS-1:0]                 host_picked;
-  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_first;
-  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_spare;
-  logic [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_grant;
-  logic [NUM_HOSTS-1:0][PORT_IDX_W-1:0] host_grant_port;
-  logic [NUM_HOSTS-1:0]                 host_matched;
+  logic     [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_pickers;
+  logic     [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_ready;
+  logic     [NUM_HOSTS-1:0]                 host_picked;
+  logic     [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_first;
+  logic     [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_spare;
+  logic     [NUM_HOSTS-1:0][ NUM_PORTS-1:0] host_grant;
+  logic     [NUM_HOSTS-1:0][PORT_IDX_W-1:0] host_grant_port;
+  logic     [NUM_HOSTS-1:0]                 host_matched;
 
   // port side accepts
-  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_offer;
-  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_accept;
-  logic [NUM_PORTS-1:0][HOST_IDX_W-1:0] port_accept_host;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_offer;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] port_accept;
+  logic     [NUM_PORTS-1:0][HOST_IDX_W-1:0] port_accept_host;
 
   // grant, made a cycle ahead
-  logic [NUM_PORTS-1:0]                 gnt_valid_nxt;
-  logic [NUM_PORTS-1:0][    HOST_W-1:0] gnt_host_nxt;
-  logic [NUM_PORTS-1:0]                 gnt_valid_r;
-  logic [NUM_PORTS-1:0][    HOST_W-1:0] gnt_host_r;
-  logic [NUM_PORTS-1:0][ NUM_HOSTS-1:0] gnt_onehot_r;
+  logic     [NUM_PORTS-1:0]                 gnt_valid_nxt;
+  logic     [NUM_PORTS-1:0][    HOST_W-1:0] gnt_host_nxt;
+  logic     [NUM_PORTS-1:0]                 gnt_valid_r;
+  logic     [NUM_PORTS-1:0][    HOST_W-1:0] gnt_host_r;
+  logic     [NUM_PORTS-1:0][ NUM_HOSTS-1:0] gnt_onehot_r;
 
   // data select, with the grant and then with the data
-  logic [NUM_HOSTS-1:0]                 grant_select_valid_r;
-  logic [NUM_HOSTS-1:0][PORT_IDX_W-1:0] grant_select_port_r;
-  logic [NUM_HOSTS-1:0]                 select_valid_r;
-  logic [NUM_HOSTS-1:0][PORT_IDX_W-1:0] select_port_r;
+  logic     [NUM_HOSTS-1:0]                 grant_select_valid_r;
+  logic     [NUM_HOSTS-1:0][PORT_IDX_W-1:0] grant_select_port_r;
+  logic     [NUM_HOSTS-1:0]                 select_valid_r;
+  logic     [NUM_HOSTS-1:0][PORT_IDX_W-1:0] select_port_r;
 
   function automatic logic [NUM_HOSTS-1:0] pick_host(input logic [NUM_HOSTS-1:0] req,
                                                      input logic [NUM_HOSTS-1:0] mask);
@@ -95,10 +119,16 @@ module clm_ret_xbar
     end
   end
 
-  // each port names its round-robin choice among the hosts it holds lines for
+  // Each port names the next host of its round, in round-robin order among the hosts it holds
+  // lines for whose deficit is positive, and those that had no line when the round began and
+  // join it now. When none is left the round ends, every host with a line is refilled, and the
+  // port names any host it holds a line for.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_pick[p] = pick_host(req_nxt[p], port_mask_r[p]);
+      in_round[p] = req_nxt[p] & (positive_r[p] | ~refilled_r[p]);
+      new_round[p] = (in_round[p] == '0);
+      port_pick[p] = new_round[p] ? pick_host(req_nxt[p], port_mask_r[p]) :
+          pick_host(in_round[p], port_mask_r[p]);
     end
   end
 
@@ -117,13 +147,15 @@ module clm_ret_xbar
     end
   end
 
-  // a port takes its own choice when granted, as that host comes first in its round-robin order
+  // a port takes its own choice when granted, and otherwise the next offer in round-robin order
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int h = 0; h < NUM_HOSTS; h++) begin
         port_offer[p][h] = host_grant[h][p];
       end
-      port_accept[p]   = pick_host(port_offer[p], port_mask_r[p]);
+      port_own[p]      = ((port_offer[p] & port_pick[p]) != '0);
+      port_spare[p]    = pick_host(port_offer[p], port_mask_r[p]);
+      port_accept[p]   = port_own[p] ? port_pick[p] : port_spare[p];
       gnt_valid_nxt[p] = (port_offer[p] != '0);
     end
   end
@@ -146,6 +178,61 @@ module clm_ret_xbar
         host_matched[h] = host_matched[h] || port_accept[p][h];
         if (host_grant[h][p]) host_grant_port[h] = PORT_IDX_W'(p);
       end
+    end
+  end
+
+  // weight zero counts as one so that every host keeps a turn
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      weight_r  <= {NUM_HOSTS{WEIGHT_RESET}};
+      quantum_r <= '{default: QUANTUM_RESET};
+    end else begin
+      weight_r <= i_weight;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        quantum_r[h] <= deficit_t'({(weight_r[h] == '0) ? WEIGHT_W'(1) : weight_r[h], 2'b00});
+      end
+    end
+  end
+
+  // A new round refills the hosts with a line and drops the credit of those without, and such a
+  // host is refilled with its first line of the round. Every accepted line is charged, a spare
+  // one too, so that a port whose choice went to another port still returns each host its
+  // weighted share over the rounds. The charge saturates at the floor.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deficit
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+      deficit_t base;
+      deficit_t taken;
+      deficit_t charged;
+
+      always_comb begin
+        if (!new_round[p]) begin
+          base = deficit_r[p][h];
+        end else if (req_nxt[p][h]) begin
+          base = deficit_r[p][h] + quantum_r[h];
+        end else begin
+          base = positive_r[p][h] ? deficit_t'(0) : deficit_r[p][h];
+        end
+      end
+
+      assign taken = (new_round[p] || refilled_r[p][h]) ? base : deficit_r[p][h] + quantum_r[h];
+      assign charged = (taken == DEFICIT_FLOOR) ? taken : taken - deficit_t'(1);
+      assign deficit_nxt[p][h] = port_accept[p][h] ? charged : base;
+      assign positive_nxt[p][h] = port_accept[p][h] ? (taken > deficit_t'(1))
+          : (base > deficit_t'(0));
+      assign refilled_nxt[p][h] = new_round[p] ? req_nxt[p][h]
+          : (refilled_r[p][h] || port_accept[p][h]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deficit_r  <= '{default: '{default: deficit_t'(0)}};
+      positive_r <= '0;
+      refilled_r <= '0;
+    end else begin
+      deficit_r  <= deficit_nxt;
+      positive_r <= positive_nxt;
+      refilled_r <= refilled_nxt;
     end
   end
 
@@ -205,7 +292,7 @@ module clm_ret_xbar
   logic [NUM_PORTS-1:0]                check_nxt_req;
   logic [NUM_HOSTS-1:0]                check_host_once;
   logic [NUM_HOSTS-1:0]                check_select;
-  logic [NUM_PORTS-1:0]                check_own_choice;
+  logic [NUM_PORTS-1:0]                check_positive;
   logic [NUM_PORTS-1:0]                check_data_valid_r;
   logic [NUM_PORTS-1:0][   HOST_W-1:0] check_data_host_r;
   logic [NUM_PORTS-1:0][NUM_HOSTS-1:0] check_req_nxt_r;
@@ -223,8 +310,14 @@ module clm_ret_xbar
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       check_ret_host[p] = !check_data_valid_r[p] || (i_ret_host[p] == check_data_host_r[p]);
-      check_own_choice[p] = ((port_offer[p] & port_pick[p]) == '0) ||
-          (port_accept[p] == port_pick[p]);
+      check_positive[p] = 1'b1;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if ((positive_r[p][h] != (deficit_r[p][h] > deficit_t'(0))) ||
+            (positive_r[p][h] && !refilled_r[p][h]) ||
+            (deficit_r[p][h] > QUANTUM_MAX)) begin
+          check_positive[p] = 1'b0;
+        end
+      end
       check_nxt_req[p] = !gnt_valid_nxt[p] || req_nxt[p][port_accept_host[p]];
       check_gnt_req[p] = !o_gnt_valid[p] || ((32'(o_gnt_host[p]) < NUM_HOSTS) &&
                                              i_req[p][o_gnt_host[p][HOST_IDX_W-1:0]]);
@@ -262,9 +355,9 @@ module clm_ret_xbar
                      i_fill_valid[p] |-> (32'(i_fill_host[p]) < NUM_HOSTS));
   end
 
-  a_own_choice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_own_choice == '1)
-  else $error("clm_ret_xbar: port granted its own choice took another host");
+  a_deficit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_positive == '1)
+  else $error("clm_ret_xbar: deficit flags wrong or deficit above one quantum");
   a_nxt_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_nxt_req == '1)
   else $error("clm_ret_xbar: grant made for a host the port will hold no line for");
