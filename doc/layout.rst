@@ -33,7 +33,8 @@ Unit                   Parameters                   Floorplan                   
 ``clm_maint``          large build                  40% utilization              maintenance engine and its walkers
 ``clm_qos``            ``NUM_PORTS`` 2              40% utilization              token buckets, load levels and two port arbiters
 ``clm_mgmt``           small build                  130 um die, 4,200 pins       APB mailbox, command engine, error log and configuration
-``clm_ret_xbar``       small build                  100 um die, 3,222 pins       return crossbar (memory ports to hosts)
+``clm_ret_xbar``       small build                  100 um die, 3,254 pins,      return crossbar (memory ports to hosts)
+                                                    line pins grouped by bit
 ``clm_pull_net``       small build                  110 um die, 3,512 pins       write-data pull network (hosts to memory ports)
 ``clm_extent_map``     large build                  55% utilization, two         forward maps and ownership table in 24
                                                     macro rows                   ``fakeram7_2048x39`` macros
@@ -223,7 +224,8 @@ Setting                                            Value                        
 ``PIN_DIE_<unit>``                                 100 to 130 um                units whose pins need more edge than their
                                                                                 cells need area
 ``MACRO_PLACE_HALO``                               2 um
-``MACRO_PLACEMENT_TCL``, ``IO_CONSTRAINTS``        extent map only              see Extent map macros
+``MACRO_PLACEMENT_TCL``, ``IO_CONSTRAINTS``        extent map, and the return   see Extent map macros and Return crossbar
+                                                   crossbar's pins              pins
 ``NUM_CORES``                                      3                            two or three units are laid out at once
 ``POST_FINAL_REPORT_TCL``                          ``syn/pnr_final.tcl``        cells, slack and routing per corner for
                                                                                 ``scripts/pnr_report.py``
@@ -238,6 +240,17 @@ no pin die. QoS's 3,184 pins need a 100 um die, and its two ranked port
 arbiters put its cells at 5,047 um2 after synthesis, 55% of that die, which
 left 12,656 routing violations after the first detailed-routing pass. At 40%
 utilization its die is about 116 um, so it has no pin die either.
+
+Return crossbar pins
+--------------------
+
+Each bit of the return line runs from every memory port's ``i_ret`` through
+one multiplexer to every host's ``o_host_ret``, within the crossbar's 7.5% of
+the period. With the flow's own pin placement the two ends of a bit can sit on
+opposite sides of the 100 um die, and after the return rounds were added the
+worst such bit missed by 2.0 ps at the slow corner. ``syn/ret_xbar_pins.tcl``
+therefore keeps the pins of one bit (two inputs and four outputs in the small
+build) together in one group on the edge.
 
 Extent map macros
 -----------------
@@ -280,7 +293,7 @@ of that unit, and whose constraints for it, are those on main.
    ``clm_maint``, large build, "13,108", 250.7 / 770.0, 48.6 / 25.3, "0, 0", pass, 1a0fbeb
    ``clm_qos``, "16 hosts, 2 memory ports", "42,953", 19.5 / 650.1, 45.7 / 27.2, "0, 0", pass, 1cb27e2
    ``clm_mgmt``, small build, "43,627", 34.1 / 632.2, 56.6 / 5.1, "0, 0", pass, 25ed21e
-   ``clm_ret_xbar``, small build, "7,886", 10.0 / 120.2, 71.4 / 24.7, "0, 0", pass, 4ccf031
+   ``clm_ret_xbar``, small build, "10,161", 24.0 / 125.2, 63.7 / 27.9, "0, 0", pass, ca82d8b
    ``clm_pull_net``, small build, "15,472", 829.6 / 1057.4, 79.5 / 20.0, "0, 0", pass, 1a0fbeb
    ``clm_extent_map``, large build, "4,155", 497.6 / 833.7, 85.4 / 26.7, "0, 0", pass, 25ed21e
    ``clm_tracker``, ``NUM_HOSTS`` 16, "30,249", 48.9 / 618.3, 60.7 / 23.5, "0, 0", pass, 25ed21e
@@ -289,9 +302,9 @@ of that unit, and whose constraints for it, are those on main.
    ``clm_host_rd``, large build, "36,508", 43.5 / 620.4, 79.5 / 17.8, "0, 0", pass, 25ed21e
    ``clm_host_wr``, ``NUM_PORTS`` 8, "39,364", 275.5 / 778.8, 59.9 / 12.3, "0, 0", pass, 25ed21e
    ``clm_host_order``, large build, "6,105", 239.4 / 713.5, 95.4 / 23.4, "0, 0", pass, 1cb27e2
-   ``clm_host_req``, large build, "9,445", 66.5 / 660.2, 63.5 / 23.3, "0, 0", pass, 1cb27e2
+   ``clm_host_req``, large build, "10,497", 30.9 / 639.1, 53.2 / 25.3, "0, 0", pass, 00c0b44
    ``clm_host_decode``, ``FMAP_ENTRIES`` 2048, "8,409", 39.8 / 672.3, 63.2 / 21.8, "0, 0", pass, 1cb27e2
-   ``clm_host_lists``, "``NUM_PORTS`` 2, ``DEV_AW`` 42", "27,712", 8.0 / 623.6, 37.1 / 10.6, "0, 0", pass, 25ed21e
+   ``clm_host_lists``, "``NUM_PORTS`` 2, ``DEV_AW`` 42", "27,222", 25.0 / 622.2, 38.4 / 13.4, "0, 0", pass, cb933f9
 
 The return path was laid out under an earlier split of the read line, 10% in
 the memory port and 10% in the crossbar, and its figures are those of ``make

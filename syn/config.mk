@@ -72,6 +72,10 @@ endif
 # buffers of o_lk_entry sit beside the read-data end of their macro instead of in the channel
 # between the rows, and the lookup entry pins are held on that edge next to their macro.
 IO_CONSTRAINTS_clm_extent_map = $(ROOT)/syn/extent_map_pins.tcl
+
+# The return crossbar's line feeds straight through its multiplexer to every host, so each
+# bit's input and output pins are placed side by side.
+IO_CONSTRAINTS_clm_ret_xbar = $(ROOT)/syn/ret_xbar_pins.tcl
 export IO_CONSTRAINTS = $(IO_CONSTRAINTS_$(DESIGN_NAME))
 MACRO_PLACEMENT_TCL_clm_extent_map = $(ROOT)/syn/extent_map_macros.tcl
 export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_TCL_$(DESIGN_NAME))
