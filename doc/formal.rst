@@ -353,7 +353,8 @@ registers reset to ``WEIGHT_RESET``.
 
 ``lemma_deficit`` ties the crossbar's ``deficit_r``, ``positive_r`` and
 ``refilled_r`` to the reference's state after the matching of the current
-cycle, as ``lemma_ahead`` does for the masks. It also holds every deficit at
+cycle, as ``lemma_ahead`` does for the masks, and the crossbar's weight and
+quantum registers to the reference's weight pipeline. It also holds every deficit at
 or below the largest quantum, and one below it for a host without a line,
 because such a host lost its last line to a grant or was cut to 0.
 
@@ -436,15 +437,15 @@ not for its value in cycle 5.
    * - ``clm_ret_xbar small``
      - 4 hosts, 2 ports, weights 0 to 2, progress not checked, up to 3
        lines a port and host
-     - proved, induction depth SMALL_DEPTH
-     - SMALL_WALL
-     - SMALL_CPU
+     - proved, induction depth 14
+     - 70 s
+     - not measured
    * - ``clm_ret_xbar large``
      - 16 hosts, 8 ports, any weight, progress not checked, up to 3 lines a
        port and host
-     - LARGE_RESULT
-     - LARGE_WALL
-     - LARGE_CPU
+     - bounded, depth 4
+     - 31 s
+     - not measured
    * - ``clm_rr_arb n4``, ``n16``, ``n64``
      - 4, 16 and 64 requesters
      - proved, induction depth 2
@@ -853,6 +854,10 @@ Limits
   ten minutes.
   The shipped size with every entry usable stays bounded, because the lemmas
   over all pairs and triples of 64 entries are too large to build.
+* The return crossbar is proved by induction at 4 hosts and 2 ports only. At
+  16 hosts and 8 ports induction at depth 4 did not finish within 15 minutes,
+  nor at depth 3 within 10 with the weight registers in the lemma, so the
+  large task is bounded to depth 4.
 * The return crossbar's progress (``round_bound``, ``credit_bound`` and
   ``wait_bound``) is not proved. It is checked only in
   ``clm_ret_xbar_props_tb`` and in top-level simulations. The cycle bound of

@@ -3,7 +3,8 @@ small
 large
 
 [options]
-mode prove
+small: mode prove
+large: mode bmc
 small: depth 14
 large: depth 4
 

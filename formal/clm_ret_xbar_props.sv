@@ -159,11 +159,12 @@ module clm_ret_xbar_props
     end
   end
 
+  function automatic int quantum_of(input logic [WEIGHT_W-1:0] weight);
+    return (weight == '0) ? 4 : 4 * int'(weight);
+  endfunction
+
   always_comb begin
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      quantum[h] = 4 * int'(weight_r[QUANTUM_DELAY-1][h]);
-      if (quantum[h] == 0) quantum[h] = 4;
-    end
+    for (int h = 0; h < NUM_HOSTS; h++) quantum[h] = quantum_of(weight_r[QUANTUM_DELAY-1][h]);
   end
 
   logic [NUM_PORTS-1:0][HOST_IDX_W-1:0] ref_port_last_r;
@@ -430,7 +431,8 @@ module clm_ret_xbar_props
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
       weight_ok[h] = (32'(i_weight[h]) <= WEIGHT_LIMIT);
-      weight_kept_ok[h] = 1'b1;
+      weight_kept_ok[h] = (u_dut.weight_r[h] == weight_r[0][h]) &&
+          (32'(u_dut.quantum_r[h]) == 32'(quantum_of(weight_r[1][h])));
       for (int s = 0; s < QUANTUM_DELAY; s++) begin
         if (32'(weight_r[s][h]) > WEIGHT_MAX) weight_kept_ok[h] = 1'b0;
       end

@@ -219,7 +219,7 @@ Every unit passes. The top level, the wiring between the units, is not laid out.
 | Reference register for port delays | Port delays follow the first register by name, so a unit is timed off by that register's skew against its other registers, measured after clock tree synthesis in earlier layouts at up to 32 ps (`clm_mem_port_ret`) and 34 ps (`clm_extent_map`) from the median and under 8 ps in five other units. It was not measured again in the current layouts. |
 | Thin margins in the release tests | The small build's `release_load_one_port` keeps 80.4% of a host's bandwidth, against the 80% target. |
 | Smoke test not on the netlist as written | Icarus cannot compile the class testbench and Verilator's time on the platform's cell models grows faster than the cell count, so the smoke test runs on a copy with every cell written as its function, proved equivalent to the netlist module by module with every flop starting at 0. |
-| Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags) and the port arbiter (4 hosts) are proved by induction, and at full size only bounded (depths 8 or 12, 7 and 6), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, and arbiter induction at 8 hosts did not finish in 15 minutes. See [Colima-PMC formal verification](doc/formal.rst). |
+| Full-size proofs | The tracker (4 entries, 6 in `make formal-deep`), the ID order (8 tags), the port arbiter (4 hosts) and the return crossbar (4 hosts, 2 ports) are proved by induction, and at full size only bounded (depths 8 or 12, 7, 6 and 4), because tracker induction at 8 entries was undecided after 40 minutes with yices and 55 with boolector, arbiter induction at 8 hosts did not finish in 15 minutes, and crossbar induction at 16 hosts and 8 ports did not finish in 15 minutes at depth 4. See [Colima-PMC formal verification](doc/formal.rst). |
 | Waived test bug m15 | Its waiver rests on the eqy proof `formal/eqy/m15_mgmt_apb.eqy`, which only `make eqy` runs, outside CI. At commit 14e69bc it proved 1,302 of 1,302 partitions in 187 s. |
 | Allocation path not signed off | The layout budget gives a unit's input-to-output path 1,250 ps on the premise that both neighbors register the ports at its ends, but the QoS allocation still enters the memory port's tracker hazard check, entry state and AR register before a register. In synthesis of the whole large build (commit 972ff86, no wire delay) the path from a queue head through QoS to the tracker's issue state used 2,516.5 ps, so with the budget's two top-level wires it needs 3,766.5 ps against the 3,125 ps period. Neither the unit layouts nor a top-level run cover it. The return path is signed off by the shares in [Colima-PMC layout](doc/layout.rst), and the admission and zero-fill grant, the pull and return grants and the lookup, operation, done and busy handshakes start and end at registers. |
 | Return crossbar progress not proved | Each port's return rounds are weighted, so a host's wait depends on its deficit. The bounds on a return round and on a wait are run only as assertions in `clm_ret_xbar_props_tb` and the top-level tests. `formal/clm_ret_xbar.sby` proves the grants against its reference, but its small task failed induction on the round bound at depth 34, so the progress properties are removed from both tasks. See [Colima-PMC formal verification](doc/formal.rst). |
