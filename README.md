@@ -111,8 +111,9 @@ Yosys with `yosys-abc`, and `make eqy` needs eqy.
 
 ## Results
 
-The figures below come from `make test` of the RTL of commit ca82d8b, seed 1
-unless the row says otherwise, both builds, on the 8-core build machine.
+The figures below come from one `.ci/run` on a clean clone of commit e94f1ec,
+seed 1 unless the row says otherwise, both builds, on the 8-core build
+machine, which took 1,324 s while a proof job of another copy ran beside it.
 
 | Target | Requirement | Large build | Small build | Test |
 |---|---|---|---|---|
@@ -138,8 +139,8 @@ pass and five fail as listed known issues: both rows of
 
 | Check | Target | Result | Target name |
 |---|---|---|---|
-| Line coverage of `rtl/`, unit and top-level tests of both builds | 90% | 1,337 of 1,337 points (100%) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 737 of 738 points (99.9%) | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests of both builds | 90% | 1,368 of 1,368 points (100%) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 760 of 762 points (99.7%) | `make coverage` |
 | Test plan cover points | every point hit | 159 of 159 | `make coverage` |
 | Formal proofs | every task passes | 23 of 23 tasks | `make formal` |
 | Deliberate test bugs | every enabled row killed, at most two waived | 28 killed, 2 survivors waived (m06, m15) | `make mutants` |
@@ -150,7 +151,10 @@ Coverage counts the RTL under `rtl/` only. Assertions and other code under
 reason in `dv/tests/cases/coverage_exclusions.txt`. Verilator 5.052 gives no
 count to the taken arm of an `if` whose body is a `return`, so
 `scripts/coverage.py` leaves out those five arms and names each one in its
-report. Every unit is at or above 90% of lines and of branches.
+report. Every unit is at or above 90% of lines and of branches. The two arms
+not taken are the return crossbar's deficit floor, which a port reaches only
+after 2,048 charges of one host without a refill, and one arm in the error
+log (`rtl/clm_mgmt_log.sv` line 171).
 
 Both builds met 320 MHz at the slow corner, with no failing endpoint. The
 small build (`make synth-small`, commit 1d948d1) has 677,972 cells and 282.6
@@ -232,7 +236,7 @@ Every unit passes. The top level, the wiring between the units, is not laid out.
 | HOST_DOWN waits on the response FIFO | HOST_DOWN stops the port two cycles after the executor takes it, but the executor takes no command while the response FIFO is full and takes queued commands and finished operations first, so the stop has no bound while software leaves that FIFO full, and behind seven queued commands it can take about 1,000 cycles (an estimate from the executor's cycle table, not simulated). HOST_DOWN has no path of its own past the queue. |
 | Scoreboard limits after HOST_DOWN | The testbench knows the cycle of the stop exactly only when every response ahead of the HOST_DOWN has been read and every operation that may finish ahead of it has had its completion record read. Otherwise it bounds the stop, and between the bounds it passes an R, B or ready that follows the usual rules. The admission of a stopped host's last line by cycle S + 3 is not seen at the ports, and is used only to order the memory reads of dropped reads. `host_down_tail` fails when that tail is shortened to 0 or 2 cycles as a deliberate test bug in a copy. A memory read taken by an answered read is handed back to a dropped line one step only, so `host_down_tail_prompt`, which reads the completion record at once, fails on the scoreboard in both builds and is listed as known. Each piece of a dropped read must take a memory read on every line or none, but the pieces of a dropped write are not checked to reach memory whole. Spurious memory reads on every line of a dropped piece that was never admitted are taken as the piece's own while they come ahead of every later access to those lines, and a dropped line's memory read is not checked to follow its host's earlier answered reads of that line. |
 | Detailed routing memory | The detailed router holds every worker of a batch until the batch ends, so its memory grows with the die's tile count and with the violations left to repair: management peaked at 14.5 GB, the host port's write path at 13.3 GB and its read path at 12.8 GB. On the build machine's 23 GB only two such runs fit beside the tests. The write path's first detailed route was killed by the kernel for memory while four ran, and was run again from the same global-route database. |
-| CI time | The last `.ci/run` took 1,346 s (22 minutes) on a build machine that two layouts shared, within the half-hour aim. Lint, test and elab were not timed apart from the rest, so whether they meet their ten-minute aim is not known. |
+| CI time | The last `.ci/run` took 1,324 s (22 minutes) on a build machine shared with a proof job, within the half-hour aim. Lint, test and elab were not timed apart from the rest, so whether they meet their ten-minute aim is not known. |
 | Scripts longer than a few short files | The timing, coverage, test-bug, test and layout report scripts (`syn/sta.tcl`, `scripts/coverage.py`, `scripts/mutants.py`, `scripts/run_tests.sh` and `scripts/pnr_report.py`) come to 1,153 lines, most of them checks that fail on a missing file, section or line. |
 | Port arbiter proof near its time-out | With the ranked arbiter (commit eb3c8db) the large task of `formal/clm_port_arb.sby` took 892 s in smtbmc with bitwuzla on a loaded machine, against the 900 s limit of `formal/run.sh`. It now runs in ABC (`abc dc2; bmc3`) at the same depth, which needs about 30% less CPU, and took 555 s (115 s CPU) under `nice -n 10` on a machine loaded by layouts, where bitwuzla took 664 s, so a more loaded machine can still reach the limit. See [Colima-PMC formal verification](doc/formal.rst). |
 
